@@ -1,0 +1,470 @@
+// Build configuration, word formats and unit interfaces of the concentrator.
+package gdk_pkg;
+
+  // BUILD CONFIGURATION
+  typedef struct packed {
+    int unsigned modules;
+    int unsigned cells;        // trigger cells per module
+    int unsigned lanes;        // input lanes per module
+    int unsigned out_lanes;
+    int unsigned banks;
+    int unsigned depth;        // buffer words
+    int unsigned max_words;    // largest packet
+    bit          best_choice;
+    bit          super_cell;
+    bit          repeater;
+  } gdk_cfg_t;
+
+  localparam gdk_cfg_t GDK_CFG_DEFAULT = '{
+      modules: 3,
+      cells: 48,
+      lanes: 12,
+      out_lanes: 12,
+      banks: 12,
+      depth: 384,
+      max_words: 21,
+      best_choice: 1'b1,
+      super_cell: 1'b1,
+      repeater: 1'b1
+  };
+
+  localparam gdk_cfg_t GDK_CFG_MINIMAL = '{
+      modules: 3,
+      cells: 48,
+      lanes: 12,
+      out_lanes: 12,
+      banks: 12,
+      depth: 384,
+      max_words: 21,
+      best_choice: 1'b0,
+      super_cell: 1'b0,
+      repeater: 1'b0
+  };
+
+  // Allocator and buffer only; 12 cells keep every packet within 6 words
+  localparam gdk_cfg_t GDK_CFG_PROOF = '{
+      modules: 2,
+      cells: 12,
+      lanes: 3,
+      out_lanes: 4,
+      banks: 4,
+      depth: 16,
+      max_words: 6,
+      best_choice: 1'b0,
+      super_cell: 1'b0,
+      repeater: 1'b0
+  };
+
+  // Build chosen by the file list
+`ifdef GDK_BUILD_MINIMAL
+  localparam gdk_cfg_t GDK_CFG_BUILD = GDK_CFG_MINIMAL;
+`else
+  localparam gdk_cfg_t GDK_CFG_BUILD = GDK_CFG_DEFAULT;
+`endif
+
+  // WIDTHS AND LIMITS
+  localparam int unsigned MaxModules = 3;
+  localparam int unsigned MaxCells = 48;
+  localparam int unsigned HalfCells = MaxCells / 2;
+  localparam int unsigned MaxLanes = 36;
+  localparam int unsigned LanesPerModule = 12;
+  localparam int unsigned CellsPerLane = 4;
+  localparam int unsigned MaxOutLanes = 12;
+  localparam int unsigned MaxWords = 21;
+  localparam int unsigned MaxDepth = 384;
+  localparam int unsigned TotalCells = MaxModules * MaxCells;
+
+  localparam int unsigned WordW = 32;
+  localparam int unsigned XidW = 5;
+  localparam int unsigned LaneHdrW = 4;
+  localparam int unsigned CodeW = 7;
+  localparam int unsigned ExpW = 4;
+  localparam int unsigned MantW = 3;
+  localparam int unsigned LinW = 22;
+  localparam int unsigned GainW = 12;
+  localparam int unsigned CalW = 22;
+  localparam int unsigned ThrW = 22;
+  localparam int unsigned SumW = 24;
+  localparam int unsigned SumCodeW = 8;
+  localparam int unsigned CountW = 6;
+  localparam int unsigned CellAddrW = 6;
+  localparam int unsigned FieldW = CellAddrW + CodeW;
+  localparam int unsigned PrefixW = 22;  // header, sum code and count
+  localparam int unsigned LenW = 5;
+  localparam int unsigned OccW = 9;
+  localparam int unsigned LaneCountW = 4;
+  localparam int unsigned ModuleW = 2;
+  localparam int unsigned BunchW = 12;
+  localparam int unsigned OrbitW = 32;
+  localparam int unsigned RegAddrW = 16;
+  localparam int unsigned RegDataW = 8;
+
+  localparam int unsigned BunchesPerOrbit = 3564;
+  localparam int unsigned GainUnity = 'h800;
+  localparam int unsigned GainShift = 11;
+  localparam int unsigned StatusPeriod = 8;
+  localparam int unsigned DrainBoundRows = 33;  // rows of the full-buffer latency bound
+  localparam int unsigned AllocLatency = 2;  // request to response, cycles
+
+  // FAST COMMANDS
+  // A command word is {code, ~code}, so any single-bit error breaks the pair.
+  typedef enum logic [3:0] {
+    FC_IDLE          = 4'h0,
+    FC_COUNTER_RESET = 4'h1,
+    FC_ORBIT_RESET   = 4'h2,
+    FC_LINK_RESET    = 4'h3,
+    FC_BUFFER_RESET  = 4'h4,
+    FC_SNAPSHOT      = 4'h5
+  } gdk_fc_e;
+
+  // MODES
+  typedef enum logic [1:0] {
+    MODE_THRESHOLD   = 2'd0,
+    MODE_BEST_CHOICE = 2'd1,
+    MODE_SUPER_CELL  = 2'd2,
+    MODE_REPEATER    = 2'd3
+  } gdk_mode_e;
+
+  // OUTPUT WORDS
+  localparam logic [CountW-1:0] IdleCount = 6'd63;
+  localparam logic [CountW-1:0] StatusCount = 6'd62;
+  localparam logic [7:0] StatusSync = 8'hBC;
+  localparam logic [WordW-1:0] IdleWord = {16'h0000, IdleCount, 10'd0};
+
+  // Packet header byte
+  typedef struct packed {
+    logic [XidW-1:0] xid;
+    logic            truncated;
+    logic            error;
+    logic            spare;
+  } gdk_pkt_hdr_t;
+
+  // Status word, slot 0 of every eighth row
+  typedef struct packed {
+    logic [7:0]            sync;
+    logic [LaneCountW-1:0] lanes;
+    logic                  overflow;
+    logic                  config_error;
+    logic                  unlocked;
+    logic                  applied;
+    logic [CountW-1:0]     count;
+    logic [9:0]            index;
+  } gdk_status_word_t;
+
+  // TIMING
+  typedef struct packed {
+    logic              run;            // crossing phase established
+    logic              first;          // first cycle of a crossing
+    logic [XidW-1:0]   xid;
+    logic [BunchW-1:0] bunch;
+    logic [OrbitW-1:0] orbit;
+    logic              counter_reset;  // soft resets and snapshot pulse with first
+    logic              orbit_reset;
+    logic              link_reset;
+    logic              buffer_reset;
+    logic              snapshot;
+  } gdk_tick_t;
+
+  typedef struct packed {
+    logic fc_error;     // invalid command word
+    logic phase_error;  // missing or off-phase strobe
+  } gdk_timing_status_t;
+
+  // REGISTER BUS
+  typedef struct packed {
+    logic                valid;
+    logic                write;
+    logic [RegAddrW-1:0] addr;
+    logic [RegDataW-1:0] wdata;
+  } gdk_reg_req_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [RegDataW-1:0] rdata;
+  } gdk_reg_rsp_t;
+
+  // RUN-TIME CONFIGURATION
+  typedef struct packed {
+    logic [MaxModules-1:0]               enable;       // applied at the buffer switch
+    logic [LaneCountW-1:0]               out_lanes;    // applied at the buffer switch
+    logic [MaxModules-1:0][OccW-1:0]     reservation;  // applied at the buffer switch
+    logic [MaxModules-1:0][OccW-1:0]     cap;          // applied at the buffer switch
+    logic [LaneHdrW-1:0]                 ref_latency;  // applied at a link reset
+    logic [3:0]                          lock_good;
+    logic [3:0]                          lock_bad;
+    gdk_mode_e [MaxModules-1:0]          mode;         // threshold where a mode is not built
+    logic [MaxModules-1:0][MaxCells-1:0] mask;
+    logic [4:0]                          bc_count;
+    logic [7:0]                          rpt_period;
+  } gdk_ctrl_t;
+
+  // CROSSING TOKEN AND ALIGNED WORDS
+  typedef struct packed {
+    logic [XidW-1:0]                     xid;
+    logic [MaxModules-1:0]               error;
+    gdk_mode_e [MaxModules-1:0]          mode;
+    logic [MaxModules-1:0][MaxCells-1:0] mask;
+    logic [4:0]                          bc_count;
+    logic [7:0]                          rpt_period;
+  } gdk_token_t;
+
+  typedef struct packed {
+    logic                           valid;  // pulse; token and words hold for two cycles
+    gdk_token_t                     token;
+    logic [MaxLanes-1:0][WordW-1:0] word;
+  } gdk_aligned_t;
+
+  typedef struct packed {
+    logic [MaxLanes-1:0]            lane_locked;
+    logic [MaxModules-1:0][3:0]     lock_loss;     // lanes that lost lock, pulse per crossing
+    logic [MaxModules-1:0][3:0]     relock;        // lanes that locked, pulse per crossing
+    logic [5:0]                     xid_mismatch;  // lanes with a mismatched header
+    logic                           snap_valid;
+    logic [MaxLanes-1:0][WordW-1:0] snap_word;
+  } gdk_align_status_t;
+
+  // CALIBRATED HALF CROSSING
+  typedef struct packed {
+    logic                                            valid;  // half 0, then half 1 next cycle
+    logic                                            half;
+    gdk_token_t                                      token;
+    logic [MaxModules-1:0][HalfCells-1:0][CalW-1:0]  value;
+    logic [MaxModules-1:0][HalfCells-1:0][CodeW-1:0] code;
+  } gdk_cal_t;
+
+  // SELECTED MODULE
+  typedef struct packed {
+    logic [MaxCells-1:0]            keep;
+    logic [MaxCells-1:0][CodeW-1:0] code;
+    logic [CountW-1:0]              count;
+    logic [SumW-1:0]                sum;
+    logic [XidW-1:0]                xid;
+    logic                           error;
+    gdk_mode_e                      mode;
+    logic [4:0]                     bc_count;
+    logic [7:0]                     rpt_period;
+  } gdk_sel_module_t;
+
+  typedef struct packed {
+    logic                             valid;  // pulse; modules hold for two cycles
+    gdk_sel_module_t [MaxModules-1:0] mod;
+  } gdk_sel_t;
+
+  // ALLOCATION
+  typedef struct packed {
+    logic                            valid;  // one per crossing
+    logic [MaxModules-1:0][LenW-1:0] words;  // full packet length
+  } gdk_alloc_req_t;
+
+  typedef struct packed {
+    logic                  valid;
+    logic [MaxModules-1:0] write;     // packet goes into the buffer
+    logic [MaxModules-1:0] truncate;  // as the 1-word truncated packet
+    logic [MaxModules-1:0] error;     // error flag after an overflow drop
+  } gdk_alloc_rsp_t;
+
+  typedef struct packed {
+    logic [MaxModules-1:0] accepted;   // full packet, pulse
+    logic [MaxModules-1:0] truncated;  // truncated packet, pulse
+    logic [MaxModules-1:0] dropped;    // truncated packet that did not fit, pulse
+    logic [MaxModules-1:0] discarded;  // decided during a buffer flush, pulse
+    logic                  overflow;
+  } gdk_alloc_status_t;
+
+  // BUFFER WRITE GROUP
+  typedef struct packed {
+    logic                           valid;
+    logic [ModuleW-1:0]             mod;
+    logic [LenW-1:0]                len;
+    logic [MaxWords-1:0][WordW-1:0] word;   // word 0 leaves first
+  } gdk_packet_t;
+
+  typedef struct packed {
+    gdk_packet_t [1:0] packet;  // packet 0 is written ahead of packet 1
+  } gdk_buf_wr_t;
+
+  // BUFFER READ AND DRAIN
+  typedef struct packed {
+    logic                  valid;
+    logic [LaneCountW-1:0] count;  // words to pop from the head
+  } gdk_buf_rd_req_t;
+
+  typedef struct packed {
+    logic [LaneCountW-1:0]               avail;  // visible words at the head, up to 12
+    logic [MaxOutLanes-1:0][WordW-1:0]   word;
+    logic [MaxOutLanes-1:0][ModuleW-1:0] mod;
+    logic [MaxOutLanes-1:0]              sop;
+  } gdk_buf_rd_rsp_t;
+
+  typedef struct packed {
+    logic                                  valid;
+    logic [MaxModules-1:0][LaneCountW-1:0] words;
+  } gdk_drain_t;
+
+  typedef struct packed {
+    logic                            applied;    // staged settings took effect, pulse
+    logic [MaxModules-1:0][OccW-1:0] discarded;  // packets discarded by a buffer reset, pulse
+  } gdk_fmt_status_t;
+
+  // NUMBER FORMATS
+  function automatic logic [LinW-1:0] decode_code(input logic [CodeW-1:0] code);
+    logic [ ExpW-1:0] e;
+    logic [MantW-1:0] m;
+    logic [ LinW-1:0] value;
+    e = code[CodeW-1:MantW];
+    m = code[MantW-1:0];
+    if (e == '0) begin
+      value = LinW'(m);
+    end else begin
+      value = LinW'({1'b1, m}) << (e - 1);
+    end
+    return value << 4;
+  endfunction
+
+  // Floor-rounded float of an 18-bit value with a 4-bit exponent
+  function automatic logic [CodeW-1:0] compress_code(input logic [17:0] value);
+    logic [CodeW-1:0] code;
+    logic found;
+    code  = CodeW'(value);
+    found = 1'b0;
+    for (int bit_index = 17; bit_index >= 3; bit_index--) begin
+      if (value[bit_index] && !found) begin
+        code  = {ExpW'(bit_index - 2), value[bit_index-1-:MantW]};
+        found = 1'b1;
+      end
+    end
+    return code;
+  endfunction
+
+  // Floor-rounded float of a 24-bit value with a 5-bit exponent
+  function automatic logic [SumCodeW-1:0] compress_sum(input logic [SumW-1:0] value);
+    logic [SumCodeW-1:0] code;
+    logic found;
+    code  = SumCodeW'(value);
+    found = 1'b0;
+    for (int bit_index = SumW - 1; bit_index >= 3; bit_index--) begin
+      if (value[bit_index] && !found) begin
+        code  = {5'(bit_index - 2), value[bit_index-1-:MantW]};
+        found = 1'b1;
+      end
+    end
+    return code;
+  endfunction
+
+  function automatic logic [LenW-1:0] packet_words(input logic [CountW-1:0] count);
+    int unsigned bits;
+    bits = PrefixW + FieldW * int'(count);
+    return LenW'((bits + WordW - 1) / WordW);
+  endfunction
+
+  // ALLOCATOR LIMITS
+  // T(L): words the buffer may hold at lane count L
+  function automatic int unsigned occupancy_limit(input gdk_cfg_t cfg, input int unsigned lanes);
+    int unsigned rows_limit;
+    rows_limit = DrainBoundRows * lanes - (DrainBoundRows + StatusPeriod - 1) / StatusPeriod;
+    return (lanes == 0) ? 0 : ((cfg.depth < rows_limit) ? cfg.depth : rows_limit);
+  endfunction
+
+  // K(L): rows that drain T(L) words when the first of them is a status row
+  function automatic int unsigned drain_rows(input gdk_cfg_t cfg, input int unsigned lanes);
+    int unsigned limit;
+    int unsigned rows;
+    limit = occupancy_limit(cfg, lanes);
+    rows  = 0;
+    if (lanes != 0) begin
+      for (int unsigned n = 1; n <= 2 * MaxDepth; n++) begin
+        if (rows == 0 && (n * lanes - (n + StatusPeriod - 1) / StatusPeriod) >= limit) begin
+          rows = n;
+        end
+      end
+    end
+    return rows;
+  endfunction
+
+  // H(L): truncation headroom
+  function automatic int unsigned headroom(input gdk_cfg_t cfg, input int unsigned lanes);
+    int unsigned rows;
+    rows = drain_rows(cfg, lanes);
+    return (rows == 0) ? 0 : rows - 1;
+  endfunction
+
+  // Configuration error causes
+  typedef struct packed {
+    logic k_range;
+    logic n_range;
+    logic lane_range;
+    logic mode_not_built;
+    logic reservation_over;
+    logic cap_under;
+  } gdk_cfg_error_t;
+
+  function automatic gdk_cfg_error_t check_limits(
+      input gdk_cfg_t cfg, input logic [MaxModules-1:0] enable, input logic [LaneCountW-1:0] lanes,
+      input logic [MaxModules-1:0][OccW-1:0] reservation,
+      input logic [MaxModules-1:0][OccW-1:0] cap);
+    gdk_cfg_error_t error;
+    int unsigned limit;
+    int unsigned room;
+    int unsigned reserved;
+    error = '0;
+    limit = occupancy_limit(cfg, int'(lanes));
+    room = headroom(cfg, int'(lanes));
+    reserved = 0;
+    error.lane_range = (lanes == 0) || (int'(lanes) > cfg.out_lanes);
+    for (int unsigned m = 0; m < cfg.modules; m++) begin
+      if (enable[m]) begin
+        reserved += int'(reservation[m]) + room;
+        if (int'(cap[m]) < room) begin
+          error.cap_under = 1'b1;
+        end
+      end
+    end
+    error.reservation_over = (reserved > limit);
+    return error;
+  endfunction
+
+  // REGISTER MAP
+  localparam logic [RegAddrW-1:0] RegChipId = 16'h0000;
+  localparam logic [RegAddrW-1:0] RegRevision = 16'h0001;
+  localparam logic [RegAddrW-1:0] RegBuild = 16'h0002;
+  localparam logic [RegAddrW-1:0] RegEnable = 16'h0010;
+  localparam logic [RegAddrW-1:0] RegOutLanes = 16'h0011;
+  localparam logic [RegAddrW-1:0] RegRefLatency = 16'h0012;
+  localparam logic [RegAddrW-1:0] RegLockGood = 16'h0013;
+  localparam logic [RegAddrW-1:0] RegLockBad = 16'h0014;
+  localparam logic [RegAddrW-1:0] RegMode = 16'h0015;
+  localparam logic [RegAddrW-1:0] RegBcCount = 16'h0016;
+  localparam logic [RegAddrW-1:0] RegRptPeriod = 16'h0017;
+  localparam logic [RegAddrW-1:0] RegReservation = 16'h0020;  // 2 bytes a module
+  localparam logic [RegAddrW-1:0] RegCap = 16'h0028;  // 2 bytes a module
+  localparam logic [RegAddrW-1:0] RegMask = 16'h0030;  // 6 bytes a module, 8 apart
+  localparam logic [RegAddrW-1:0] RegGain = 16'h0100;  // 2 bytes a cell
+  localparam logic [RegAddrW-1:0] RegThreshold = 16'h0400;  // 4 bytes a cell
+  localparam logic [RegAddrW-1:0] RegStatus = 16'h0800;
+  localparam logic [RegAddrW-1:0] RegConfigError = 16'h0801;
+  localparam logic [RegAddrW-1:0] RegUpsets = 16'h0802;
+  localparam logic [RegAddrW-1:0] RegLaneLock = 16'h0808;  // 5 bytes
+  localparam logic [RegAddrW-1:0] RegXid = 16'h0810;
+  localparam logic [RegAddrW-1:0] RegBunch = 16'h0812;
+  localparam logic [RegAddrW-1:0] RegOrbit = 16'h0814;
+  localparam logic [RegAddrW-1:0] RegFcErrors = 16'h0818;
+  localparam logic [RegAddrW-1:0] RegPhaseErrors = 16'h081A;
+  localparam logic [RegAddrW-1:0] RegXidMismatch = 16'h081C;
+  localparam logic [RegAddrW-1:0] RegModuleCounters = 16'h0840;  // 32 bytes a module
+  localparam logic [RegAddrW-1:0] RegSnapWord = 16'h0900;  // 4 bytes a lane
+  localparam logic [RegAddrW-1:0] RegSnapBunch = 16'h0990;
+  localparam logic [RegAddrW-1:0] RegSnapOrbit = 16'h0994;
+  localparam logic [RegAddrW-1:0] RegSnapXid = 16'h0998;
+
+  localparam int unsigned ModCntPackets = 'h00;
+  localparam int unsigned ModCntTruncations = 'h04;
+  localparam int unsigned ModCntDrops = 'h08;
+  localparam int unsigned ModCntDiscards = 'h0A;
+  localparam int unsigned ModCntLockLoss = 'h0C;
+  localparam int unsigned ModCntRelock = 'h0E;
+  localparam int unsigned ModCntStride = 'h20;
+
+  localparam logic [7:0] ChipIdValue = 8'h47;
+  localparam logic [7:0] RevisionValue = 8'h01;
+
+endpackage
