@@ -28,6 +28,8 @@ package gdk_pkg;
       repeater: 1'b1
   };
 
+  // Builds not selected here are still named by the file lists and the tests
+  /* verilator lint_off UNUSEDPARAM */
   localparam gdk_cfg_t GDK_CFG_MINIMAL = '{
       modules: 3,
       cells: 48,
@@ -54,6 +56,7 @@ package gdk_pkg;
       super_cell: 1'b0,
       repeater: 1'b0
   };
+  /* verilator lint_on UNUSEDPARAM */
 
   // Build chosen by the file list
 `ifdef GDK_BUILD_MINIMAL
@@ -230,6 +233,7 @@ package gdk_pkg;
     gdk_token_t                                      token;
     logic [MaxModules-1:0][HalfCells-1:0][CalW-1:0]  value;
     logic [MaxModules-1:0][HalfCells-1:0][CodeW-1:0] code;
+    logic [MaxModules-1:0][SumW-1:0]                 sum;    // half 0 only, then the whole module
   } gdk_cal_t;
 
   // SELECTED MODULE
@@ -290,10 +294,11 @@ package gdk_pkg;
   } gdk_buf_rd_req_t;
 
   typedef struct packed {
-    logic [LaneCountW-1:0]               avail;  // visible words at the head, up to 12
+    logic [LaneCountW-1:0]               avail;    // visible words at the head, up to 12
     logic [MaxOutLanes-1:0][WordW-1:0]   word;
     logic [MaxOutLanes-1:0][ModuleW-1:0] mod;
     logic [MaxOutLanes-1:0]              sop;
+    logic [MaxModules-1:0][OccW-1:0]     dropped;  // packets dropped by a discard, pulse
   } gdk_buf_rd_rsp_t;
 
   typedef struct packed {
@@ -359,11 +364,14 @@ package gdk_pkg;
 
   // ALLOCATOR LIMITS
   // T(L): words the buffer may hold at lane count L
+  // Only the depth of the build matters here
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic int unsigned occupancy_limit(input gdk_cfg_t cfg, input int unsigned lanes);
     int unsigned rows_limit;
     rows_limit = DrainBoundRows * lanes - (DrainBoundRows + StatusPeriod - 1) / StatusPeriod;
     return (lanes == 0) ? 0 : ((cfg.depth < rows_limit) ? cfg.depth : rows_limit);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // K(L): rows that drain T(L) words when the first of them is a status row
   function automatic int unsigned drain_rows(input gdk_cfg_t cfg, input int unsigned lanes);
@@ -456,6 +464,8 @@ package gdk_pkg;
   localparam logic [RegAddrW-1:0] RegSnapOrbit = 16'h0994;
   localparam logic [RegAddrW-1:0] RegSnapXid = 16'h0998;
 
+  // Offsets kept for software and the testbench
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned ModCntPackets = 'h00;
   localparam int unsigned ModCntTruncations = 'h04;
   localparam int unsigned ModCntDrops = 'h08;
@@ -463,6 +473,7 @@ package gdk_pkg;
   localparam int unsigned ModCntLockLoss = 'h0C;
   localparam int unsigned ModCntRelock = 'h0E;
   localparam int unsigned ModCntStride = 'h20;
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam logic [7:0] ChipIdValue = 8'h47;
   localparam logic [7:0] RevisionValue = 8'h01;
