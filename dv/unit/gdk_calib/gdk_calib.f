@@ -1,0 +1,6 @@
+rtl/gdk_pkg.sv
+rtl/gdk_cell_cal.sv
+rtl/gdk_sum.sv
+rtl/gdk_calib.sv
+dv/unit/gdk_calib/tb_gdk_calib_model.sv
+dv/unit/gdk_calib/tb_gdk_calib.sv
