@@ -1,0 +1,760 @@
+module tb_gdk_bufpath;
+  import gdk_pkg::*;
+  import bufpath_model_pkg::*;
+
+  localparam gdk_cfg_t CFG = GDK_CFG_DEFAULT;
+  localparam int unsigned WatchdogCycles = 200_000;
+  localparam int unsigned DrainRows = 120;
+
+  typedef enum {
+    PROFILE_SIZES,
+    PROFILE_QUIET,
+    PROFILE_POISSON,
+    PROFILE_BURST,
+    PROFILE_HOT,
+    PROFILE_SATURATED
+  } profile_e;
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // DEVICE UNDER TEST
+  gdk_tick_t                                      tick;
+  gdk_ctrl_t                                      ctrl;
+  gdk_ctrl_t                                      staged;
+  gdk_alloc_req_t                                 alloc_req;
+  gdk_alloc_rsp_t                                 alloc_rsp;
+  gdk_alloc_status_t                              alloc_status;
+  gdk_buf_wr_t                                    buf_wr;
+  gdk_buf_rd_req_t                                rd_req;
+  gdk_buf_rd_rsp_t                                rd_rsp;
+  gdk_drain_t                                     drain;
+  gdk_fmt_status_t                                fmt_status;
+  logic                                           discard;
+  logic                                           flush;
+  logic                                           buffer_apply;
+  logic                                           config_error;
+  logic                                           overflow;
+  logic                                           unlocked;
+  logic              [MaxOutLanes-1:0][WordW-1:0] out_word;
+  logic                                           out_strobe;
+
+  gdk_alloc #(
+      .CFG(CFG)
+  ) u_alloc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tick        (tick),
+      .ctrl        (ctrl),
+      .flush       (flush),
+      .buffer_apply(buffer_apply),
+      .alloc_req   (alloc_req),
+      .alloc_rsp   (alloc_rsp),
+      .drain       (drain),
+      .status      (alloc_status)
+  );
+
+  gdk_buffer #(
+      .CFG(CFG)
+  ) u_buffer (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .buf_wr (buf_wr),
+      .rd_req (rd_req),
+      .rd_rsp (rd_rsp),
+      .discard(discard)
+  );
+
+  gdk_outfmt #(
+      .CFG(CFG)
+  ) u_outfmt (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tick        (tick),
+      .ctrl        (ctrl),
+      .config_error(config_error),
+      .overflow    (overflow),
+      .unlocked    (unlocked),
+      .rd_req      (rd_req),
+      .rd_rsp      (rd_rsp),
+      .discard     (discard),
+      .flush       (flush),
+      .buffer_apply(buffer_apply),
+      .drain       (drain),
+      .status      (fmt_status),
+      .out_word    (out_word),
+      .out_strobe  (out_strobe)
+  );
+
+  // Register file stand-in: staged settings become active after buffer_apply
+  gdk_ctrl_t reset_settings;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctrl <= reset_settings;
+    end else if (buffer_apply) begin
+      ctrl.enable      <= staged.enable;
+      ctrl.out_lanes   <= staged.out_lanes;
+      ctrl.reservation <= staged.reservation;
+      ctrl.cap         <= staged.cap;
+    end
+  end
+
+  // PROOF BUILD
+  gdk_alloc_req_t    proof_req;
+  gdk_alloc_rsp_t    proof_rsp;
+  gdk_alloc_status_t proof_status;
+  gdk_buf_wr_t       proof_wr;
+  gdk_buf_rd_req_t   proof_rd_req;
+  gdk_buf_rd_rsp_t   proof_rd_rsp;
+  gdk_ctrl_t         proof_ctrl;
+
+  gdk_alloc #(
+      .CFG(GDK_CFG_PROOF)
+  ) u_proof_alloc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .tick        ('0),
+      .ctrl        (proof_ctrl),
+      .flush       (1'b0),
+      .buffer_apply(1'b0),
+      .alloc_req   (proof_req),
+      .alloc_rsp   (proof_rsp),
+      .drain       ('0),
+      .status      (proof_status)
+  );
+
+  gdk_buffer #(
+      .CFG(GDK_CFG_PROOF)
+  ) u_proof_buffer (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .buf_wr (proof_wr),
+      .rd_req (proof_rd_req),
+      .rd_rsp (proof_rd_rsp),
+      .discard(1'b0)
+  );
+
+  // TEST SETTINGS
+  string          test_name;
+  profile_e       profile;
+  int             crossings;
+  bit       [2:0] hot_mask;
+  int             reset_every;  // mean crossings between buffer resets, 0 for none
+  bit             invalid_settings;
+  bit             write_under_traffic;
+  int             checks;
+  int             failures;
+
+  function automatic settings_t make_settings(int lanes, bit [2:0] enable, int reservation,
+                                              int cap);
+    settings_t settings;
+    settings.enable = enable;
+    settings.lanes  = lanes;
+    for (int m = 0; m < 3; m++) begin
+      settings.reservation[m] = enable[m] ? reservation : 0;
+      settings.cap[m] = cap;
+    end
+    return settings;
+  endfunction
+
+  // A valid setting for a lane count, with the largest equal reservation when
+  // asked for, else a random one below it
+  function automatic settings_t valid_settings(int lanes, bit [2:0] enable, bit largest);
+    int limit;
+    int room;
+    int enabled;
+    int reservation;
+    limit = total_limit(CFG.depth, lanes);
+    room = headroom_rows(CFG.depth, lanes);
+    enabled = $countones(enable);
+    reservation = (limit - enabled * room) / enabled;
+    if (!largest) reservation = $urandom_range(reservation, 0);
+    return make_settings(lanes, enable, reservation, room + $urandom_range(64, 0));
+  endfunction
+
+  function automatic settings_t random_settings();
+    bit [2:0] enable;
+    int lanes;
+    enable = 3'($urandom_range(7, 1));
+    lanes  = $urandom_range(12, ($countones(enable) == 1) ? 2 : 4);
+    if (invalid_settings && $urandom_range(2, 0) == 0) begin
+      unique case ($urandom_range(
+          4, 0
+      ))
+        0: return make_settings(12, 3'b111, 200, 64);
+        1: return make_settings(3, 3'b111, 0, 40);
+        2: return make_settings(lanes, enable, 20, 8);
+        3: return make_settings($urandom_range(1, 0) ? 0 : 15, enable, 30, 60);
+        default: return make_settings(1, enable, 0, 31);
+      endcase
+    end
+    return valid_settings(lanes, enable, $urandom_range(3, 0) == 0);
+  endfunction
+
+  function automatic gdk_ctrl_t to_ctrl(settings_t settings);
+    gdk_ctrl_t value;
+    value = '0;
+    value.enable = settings.enable;
+    value.out_lanes = LaneCountW'(settings.lanes);
+    for (int m = 0; m < 3; m++) begin
+      value.reservation[m] = OccW'(settings.reservation[m]);
+      value.cap[m] = OccW'(settings.cap[m]);
+    end
+    return value;
+  endfunction
+
+  // PACKET SIZES
+  int burst_left[3];
+  bit burst_on  [3];
+
+  function automatic int binomial(int mean);
+    int count;
+    count = 0;
+    for (int index = 0; index < 48; index++) begin
+      if ($urandom_range(47, 0) < mean) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int next_count(int m);
+    unique case (profile)
+      PROFILE_SIZES: return $urandom_range(48, 0);
+      PROFILE_QUIET: return ($urandom_range(9, 0) == 0) ? $urandom_range(3, 0) : 0;
+      PROFILE_POISSON: return binomial(4);
+      PROFILE_BURST: begin
+        if (burst_left[m] == 0) begin
+          burst_on[m]   = !burst_on[m];
+          burst_left[m] = $urandom_range(60, 10);
+        end
+        burst_left[m]--;
+        return burst_on[m] ? $urandom_range(48, 36) : binomial(2);
+      end
+      PROFILE_HOT: return hot_mask[m] ? 48 : binomial(2);
+      default: return 48;
+    endcase
+  endfunction
+
+  // RECORDS
+  row_input_t        row_input          [$];
+  bit         [31:0] observed_row       [$]   [12];
+  decision_t         observed_decision  [int];
+  int                observed_switch    [$];
+  int                pulse_accepted     [3];
+  int                pulse_truncated    [3];
+  int                pulse_dropped      [3];
+  int                pulse_discarded    [3];
+  int                pulse_fmt_discarded[3];
+  int                pulse_applied;
+
+  function automatic void check(bit condition, string text);
+    checks++;
+    if (!condition) begin
+      failures++;
+      if (failures <= 10) $error("%s", text);
+    end
+  endfunction
+
+  // STIMULUS
+  // Cycle c_j = FirstSample + 2j samples row j and launches crossing j. The
+  // request follows in c_j + 1, the response in c_j + 3, modules 0 and 1 are
+  // written in c_j + 5 and module 2 in c_j + 6.
+  localparam int FirstSample = 4;
+
+  int        cycle;
+  int        launch_rows;
+  int        total_rows;
+  int        next_reset;
+  settings_t staged_settings;
+
+  task automatic drive_cycle();
+    int offset;
+    int row;
+    offset = cycle - FirstSample;
+
+    tick.run = offset >= -1;
+    tick.first = offset >= 0 && offset % 2 == 0;
+    tick.buffer_reset = 1'b0;
+    alloc_req = '0;
+    buf_wr = '0;
+
+    // new row in a sample cycle
+    if (tick.first) begin
+      row_input_t entry;
+      row = offset / 2;
+      entry = '{default: '0};
+      entry.launched = row < launch_rows;
+      if (entry.launched) begin
+        for (int m = 0; m < 3; m++) entry.count[m] = next_count(m);
+      end
+      if (reset_every != 0 && row == next_reset && row < launch_rows) begin
+        entry.buffer_reset = 1'b1;
+        next_reset = row + ($urandom_range(3, 0) == 0 ? 1 : $urandom_range(2 * reset_every, 2));
+      end
+      tick.buffer_reset = entry.buffer_reset;
+      if ($urandom_range(15, 0) == 0) begin
+        {overflow, config_error, unlocked} = 3'($urandom_range(7, 0));
+      end
+      entry.flags  = {overflow, config_error, unlocked};
+      entry.staged = staged_settings;
+      row_input.push_back(entry);
+      tick.xid = XidW'(row);
+    end
+
+    // staged writes between sample cycles
+    if (!tick.first && offset > 0 && write_under_traffic && $urandom_range(39, 0) == 0) begin
+      staged_settings = random_settings();
+      staged = to_ctrl(staged_settings);
+    end
+
+    // request
+    if (offset >= 1 && offset % 2 == 1 && (offset - 1) / 2 < row_input.size()) begin
+      row = (offset - 1) / 2;
+      if (row_input[row].launched) begin
+        alloc_req.valid = 1'b1;
+        for (int m = 0; m < 3; m++) begin
+          alloc_req.words[m] = LenW'(packet_length(row_input[row].count[m], 1'b0));
+        end
+      end
+    end
+
+    // response
+    if (offset >= 3 && offset % 2 == 1) begin
+      row = (offset - 3) / 2;
+      if (row < row_input.size() && row_input[row].launched) begin
+        decision_t seen;
+        check(alloc_rsp.valid, $sformatf(
+              "crossing %0d: no response two cycles after the request", row));
+        seen = '{default: '0};
+        seen.write = alloc_rsp.write;
+        seen.truncate = alloc_rsp.truncate;
+        seen.error = alloc_rsp.error;
+        observed_decision[row] = seen;
+      end else begin
+        check(!alloc_rsp.valid, $sformatf("cycle %0d: response without a request", cycle));
+      end
+    end
+
+    // write groups
+    if (offset >= 5 && offset % 2 == 1) begin
+      row = (offset - 5) / 2;
+      if (row_input[row].launched) begin
+        for (int m = 0; m < 2; m++) begin
+          if (observed_decision[row].write[m]) begin
+            write_packet(m, row, m);
+          end
+        end
+      end
+    end
+    if (offset >= 6 && offset % 2 == 0) begin
+      row = (offset - 6) / 2;
+      if (row_input[row].launched && observed_decision[row].write[2]) begin
+        write_packet(0, row, 2);
+      end
+    end
+  endtask
+
+  task automatic write_packet(int slot, int row, int m);
+    packet_t packet;
+    packet = build_packet(
+        row,
+        m,
+        row_input[row].count[m],
+        observed_decision[row].truncate[m],
+        observed_decision[row].error[m]
+    );
+    buf_wr.packet[slot].valid = 1'b1;
+    buf_wr.packet[slot].mod = ModuleW'(m);
+    buf_wr.packet[slot].len = LenW'(packet.word.size());
+    for (int index = 0; index < packet.word.size(); index++) begin
+      buf_wr.packet[slot].word[index] = packet.word[index];
+    end
+  endtask
+
+  task automatic monitor_cycle();
+    if (out_strobe) begin
+      bit [31:0] words[12];
+      for (int lane = 0; lane < 12; lane++) words[lane] = out_word[lane];
+      observed_row.push_back(words);
+    end
+    if (buffer_apply) begin
+      observed_switch.push_back((cycle - FirstSample) / 2);
+      check((cycle - FirstSample) % 2 == 0, "buffer_apply outside a sample cycle");
+    end
+    for (int m = 0; m < 3; m++) begin
+      pulse_accepted[m] += int'(alloc_status.accepted[m]);
+      pulse_truncated[m] += int'(alloc_status.truncated[m]);
+      pulse_dropped[m] += int'(alloc_status.dropped[m]);
+      pulse_discarded[m] += int'(alloc_status.discarded[m]);
+      pulse_fmt_discarded[m] += int'(fmt_status.discarded[m]);
+    end
+    pulse_applied += int'(fmt_status.applied);
+    if (alloc_status.overflow) begin
+      check(|alloc_status.dropped, "overflow pulse without a drop");
+    end
+  endtask
+
+  // PROOF BUILD SMOKE TEST
+  task automatic run_proof();
+    proof_ctrl = '0;
+    proof_ctrl.enable = 3'b011;
+    proof_ctrl.out_lanes = 4'd4;
+    proof_ctrl.reservation[0] = 9'd4;
+    proof_ctrl.reservation[1] = 9'd0;
+    proof_ctrl.cap[0] = 9'd4;
+    proof_ctrl.cap[1] = 9'd4;
+    repeat (3) @(negedge clk);
+
+    // module 0 fits its reservation, module 1 is truncated by its cap
+    proof_req.valid = 1'b1;
+    proof_req.words[0] = 5'd3;
+    proof_req.words[1] = 5'd6;
+    @(negedge clk);
+    proof_req = '0;
+    @(negedge clk);
+    check(proof_rsp.valid, "proof build: no response");
+    check(proof_rsp.write[0] && !proof_rsp.truncate[0], "proof build: module 0 not accepted");
+    check(proof_rsp.write[1] && proof_rsp.truncate[1],
+          "proof build: module 1 not truncated by its cap");
+    check(!proof_rsp.write[2], "proof build: unbuilt module written");
+
+    // one 6-word packet through the buffer
+    proof_wr.packet[0].valid = 1'b1;
+    proof_wr.packet[0].mod   = 2'd1;
+    proof_wr.packet[0].len   = 5'd6;
+    for (int index = 0; index < 6; index++) proof_wr.packet[0].word[index] = 32'hA000 + index;
+    @(negedge clk);
+    proof_wr = '0;
+    @(negedge clk);
+    check(proof_rd_rsp.avail == 4'd4, "proof build: four words not visible");
+    for (int index = 0; index < 4; index++) begin
+      check(proof_rd_rsp.word[index] == 32'hA000 + index, "proof build: wrong word read");
+    end
+    check(proof_rd_rsp.sop[0] && !proof_rd_rsp.sop[1], "proof build: start bit wrong");
+    proof_rd_req.valid = 1'b1;
+    proof_rd_req.count = 4'd4;
+    @(negedge clk);
+    proof_rd_req = '0;
+    @(negedge clk);
+    check(proof_rd_rsp.avail == 4'd2, "proof build: two words left");
+    check(proof_rd_rsp.word[0] == 32'hA004 && proof_rd_rsp.word[1] == 32'hA005,
+          "proof build: wrong tail words");
+  endtask
+
+  // RESULTS
+  task automatic compare_results();
+    bufpath_model     model;
+    bufpath_collector collector;
+    settings_t        first_settings;
+    int               rows;
+    int               mismatches;
+
+    first_settings = settings_from_ctrl(reset_settings);
+    model = new(CFG.depth, CFG.out_lanes, CFG.modules, first_settings);
+    model.run(row_input);
+    rows = model.row_word.size();
+    check(observed_row.size() >= rows, $sformatf(
+          "%0d rows seen, %0d expected", observed_row.size(), rows));
+
+    // rows, word for word
+    mismatches = 0;
+    for (int row = 0; row < rows && row < observed_row.size(); row++) begin
+      for (int lane = 0; lane < 12; lane++) begin
+        checks++;
+        if (observed_row[row][lane] != model.row_word[row][lane]) begin
+          mismatches++;
+          if (mismatches <= 8) begin
+            $error("row %0d lane %0d: seen %h, expected %h", row, lane, observed_row[row][lane],
+                   model.row_word[row][lane]);
+          end
+        end
+      end
+    end
+    failures += mismatches;
+
+    // decisions
+    foreach (model.decision[row]) begin
+      decision_t expected;
+      expected = model.decision[row];
+      check(observed_decision.exists(row), $sformatf("crossing %0d: no decision seen", row));
+      if (observed_decision.exists(row)) begin
+        check(
+            observed_decision[row].write == expected.write
+                  && observed_decision[row].truncate == expected.truncate
+                  && observed_decision[row].error == expected.error,
+            $sformatf(
+            "crossing %0d: write/truncate/error %b/%b/%b, expected %b/%b/%b",
+            row,
+            observed_decision[row].write,
+            observed_decision[row].truncate,
+            observed_decision[row].error,
+            expected.write,
+            expected.truncate,
+            expected.error
+            ));
+      end
+    end
+
+    // switches and counters
+    check(observed_switch.size() == model.switch_row.size(), $sformatf(
+          "%0d switches, expected %0d", observed_switch.size(), model.switch_row.size()));
+    for (
+        int index = 0; index < observed_switch.size() && index < model.switch_row.size(); index++
+    ) begin
+      check(observed_switch[index] == model.switch_row[index], $sformatf(
+            "switch in row %0d, expected row %0d", observed_switch[index], model.switch_row[index]
+            ));
+    end
+    check(pulse_applied == model.switch_row.size(), "applied pulses");
+    for (int m = 0; m < 3; m++) begin
+      check(pulse_accepted[m] == model.accepted[m], $sformatf(
+            "module %0d: %0d accepted, expected %0d", m, pulse_accepted[m], model.accepted[m]));
+      check(pulse_truncated[m] == model.truncated[m], $sformatf(
+            "module %0d: %0d truncated, expected %0d", m, pulse_truncated[m], model.truncated[m]));
+      check(pulse_dropped[m] == model.dropped[m], $sformatf(
+            "module %0d: %0d dropped, expected %0d", m, pulse_dropped[m], model.dropped[m]));
+      check(pulse_discarded[m] == model.flushed[m], $sformatf(
+            "module %0d: %0d flushed, expected %0d", m, pulse_discarded[m], model.flushed[m]));
+      check(pulse_fmt_discarded[m] == model.discarded_packets[m], $sformatf(
+            "module %0d: %0d discarded from the buffer, expected %0d",
+            m,
+            pulse_fmt_discarded[m],
+            model.discarded_packets[m]
+            ));
+    end
+
+    // packets reassembled from the rows
+    collector = new(clamp_lanes(first_settings.lanes, CFG.out_lanes));
+    for (int row = 0; row < observed_row.size(); row++) begin
+      collector.take_row(row, observed_row[row], CFG.out_lanes);
+    end
+    check(collector.errors == 0, $sformatf("collector: %s", collector.first_error));
+    check(collector.remaining == 0, "collector: a packet was left unfinished");
+    check(collector.packet.size() == model.emitted.size(), $sformatf(
+          "collector: %0d packets, expected %0d", collector.packet.size(), model.emitted.size()));
+    for (
+        int index = 0; index < collector.packet.size() && index < model.emitted.size(); index++
+    ) begin
+      check(same_words(collector.packet[index], model.emitted[index]), $sformatf(
+            "packet %0d (crossing %0d module %0d) differs",
+            index,
+            model.emitted[index].crossing,
+            model.emitted[index].module_id
+            ));
+    end
+
+    // every enabled module's packet is sent, flushed, discarded or dropped
+    begin
+      int launched;
+      int accounted;
+      launched = 0;
+      foreach (model.decision[row])
+      launched += $countones(
+          model.decision[row].write | model.decision[row].drop | model.decision[row].discard
+      );
+      accounted = model.emitted.size();
+      for (int m = 0; m < 3; m++) begin
+        accounted += model.dropped[m] + model.flushed[m] + model.discarded_packets[m];
+      end
+      check(launched == accounted, "packets lost or duplicated in the model");
+    end
+
+    // targets of the profiles
+    if (test_name == "saturated" || test_name == "edge") begin
+      for (int m = 0; m < 3; m++) check(model.dropped[m] == 0, "drop under a valid setting");
+    end
+    if (test_name == "hot") begin
+      check(model.truncated[1] == 0 && model.truncated[2] == 0,
+            "module inside its reservation was truncated");
+    end
+    if (test_name == "resets" || test_name == "lanes") begin
+      check(model.finished_packets > 0, "no buffer reset met a packet on the wire");
+      check(model.switch_row.size() > 0, "no switch");
+    end
+    if (test_name == "negpool") begin
+      check(model.accepted[0] == 0 && model.accepted[2] == 0,
+            "full packet accepted against a negative pool limit");
+    end
+    if (test_name == "truncated") begin
+      for (int m = 0; m < 3; m++) begin
+        check(model.accepted[m] == 0 && model.truncated[m] > 0, "full packet without a pool");
+      end
+    end
+    $display("rows %0d, packets %0d, switches %0d, resets in a packet %0d", rows,
+             model.emitted.size(), model.switch_row.size(), model.finished_packets);
+    $display("accepted %p, truncated %p, dropped %p, flushed %p, discarded %p", model.accepted,
+             model.truncated, model.dropped, model.flushed, model.discarded_packets);
+  endtask
+
+  function automatic bit same_words(packet_t seen, packet_t expected);
+    if (seen.word.size() != expected.word.size()) return 0;
+    foreach (seen.word[index]) begin
+      if (seen.word[index] != expected.word[index]) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic settings_t settings_from_ctrl(gdk_ctrl_t value);
+    settings_t settings;
+    settings.enable = value.enable;
+    settings.lanes  = int'(value.out_lanes);
+    for (int m = 0; m < 3; m++) begin
+      settings.reservation[m] = int'(value.reservation[m]);
+      settings.cap[m] = int'(value.cap[m]);
+    end
+    return settings;
+  endfunction
+
+  // MAIN
+  initial begin
+    settings_t first;
+    checks = 0;
+    failures = 0;
+    cycle = 0;
+    hot_mask = 3'b001;
+    reset_every = 0;
+    invalid_settings = 1'b0;
+    write_under_traffic = 1'b0;
+    crossings = 2000;
+    profile = PROFILE_SIZES;
+    tick = '0;
+    alloc_req = '0;
+    buf_wr = '0;
+    overflow = 1'b0;
+    config_error = 1'b0;
+    unlocked = 1'b0;
+    proof_req = '0;
+    proof_wr = '0;
+    proof_rd_req = '0;
+    proof_ctrl = '0;
+    foreach (burst_left[m]) begin
+      burst_left[m] = $urandom_range(30, 1);
+      burst_on[m]   = 1'b0;
+    end
+    for (int m = 0; m < 3; m++) begin
+      pulse_accepted[m] = 0;
+      pulse_truncated[m] = 0;
+      pulse_dropped[m] = 0;
+      pulse_discarded[m] = 0;
+      pulse_fmt_discarded[m] = 0;
+    end
+    pulse_applied = 0;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "sizes";
+
+    first = make_settings(12, 3'b111, 64, 96);
+    unique case (test_name)
+      "sizes":   profile = PROFILE_SIZES;
+      "quiet":   profile = PROFILE_QUIET;
+      "poisson": profile = PROFILE_POISSON;
+      "burst": begin
+        profile = PROFILE_BURST;
+        first   = make_settings(8, 3'b111, 50, 80);
+      end
+      "hot": begin
+        profile = PROFILE_HOT;
+        first   = make_settings(12, 3'b111, 96, 32);
+      end
+      "pool": begin
+        profile = PROFILE_HOT;
+        hot_mask = 3'b110;
+        first = make_settings(2, 3'b111, 0, 100);
+        first.reservation[0] = 10;
+      end
+      "edge": begin
+        profile = PROFILE_HOT;
+        hot_mask = 3'b111;
+        first = make_settings(12, 3'b111, 144, 32);
+        first.reservation[2] = 0;
+      end
+      "negpool": begin
+        profile = PROFILE_QUIET;
+        first = make_settings(12, 3'b111, 0, 96);
+        first.reservation[1] = 291;
+      end
+      "poolfull": begin
+        profile = PROFILE_HOT;
+        hot_mask = 3'b110;
+        first = make_settings(12, 3'b111, 0, 300);
+        first.reservation[0] = 100;
+      end
+      "saturated": begin
+        profile = PROFILE_SATURATED;
+        first   = make_settings(12, 3'b111, 96, 32);
+      end
+      "truncated": begin
+        profile = PROFILE_SIZES;
+        first   = make_settings(12, 3'b111, 0, 32);
+      end
+      "lanes": begin
+        profile = PROFILE_SIZES;
+        first = make_settings(4, 3'b111, 10, 40);
+        reset_every = 100;
+        write_under_traffic = 1'b1;
+        crossings = 3000;
+      end
+      "invalid": begin
+        profile = PROFILE_SATURATED;
+        first = make_settings(15, 3'b111, 128, 64);
+        reset_every = 120;
+        invalid_settings = 1'b1;
+        write_under_traffic = 1'b1;
+        crossings = 3000;
+      end
+      "resets": begin
+        profile = PROFILE_SIZES;
+        first = make_settings(2, 3'b001, 20, 40);
+        reset_every = 30;
+        write_under_traffic = 1'b1;
+        crossings = 3000;
+      end
+      "writes": begin
+        profile = PROFILE_POISSON;
+        write_under_traffic = 1'b1;
+      end
+      "proof":   crossings = 200;
+      default:   $fatal(1, "unknown test %s", test_name);
+    endcase
+
+    reset_settings = to_ctrl(first);
+    staged_settings = first;
+    staged = reset_settings;
+    launch_rows = crossings;
+    total_rows = crossings + DrainRows;
+    next_reset = (reset_every != 0) ? $urandom_range(reset_every, 10) : -1;
+
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    if (test_name == "proof") begin
+      run_proof();
+    end
+
+    while ((cycle - FirstSample) / 2 < total_rows + 2) begin
+      @(negedge clk);
+      cycle++;
+      drive_cycle();
+      #1;
+      monitor_cycle();
+    end
+
+    compare_results();
+    if (checks == 0) $fatal(1, "no checks made");
+    if (failures != 0)
+      $fatal(1, "TEST FAILED: %s failures=%0d checks=%0d", test_name, failures, checks);
+    $display("TEST PASSED: %s checks=%0d", test_name, checks);
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    repeat (WatchdogCycles * 4) @(posedge clk);
+    $fatal(1, "watchdog: run did not finish");
+  end
+
+endmodule

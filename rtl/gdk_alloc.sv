@@ -1,0 +1,365 @@
+// Buffer allocator: reservations, pool, caps, rotating grant and truncation.
+module gdk_alloc
+  import gdk_pkg::*;
+#(
+    parameter gdk_cfg_t CFG = GDK_CFG_DEFAULT,
+    parameter type req_t = gdk_alloc_req_t,
+    parameter type rsp_t = gdk_alloc_rsp_t,
+    parameter type drain_t = gdk_drain_t,
+    parameter type status_t = gdk_alloc_status_t
+) (
+    input  logic      clk,
+    // rst_n also disables the assertions, which counts as a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic      rst_n,
+    /* verilator lint_on SYNCASYNCNET */
+    // Only the buffer reset of tick and the buffer settings of ctrl are used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  gdk_tick_t tick,
+    input  gdk_ctrl_t ctrl,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      flush,         // buffer reset under way, discard decisions
+    input  logic      buffer_apply,  // staged settings take effect
+    input  req_t      alloc_req,
+    output rsp_t      alloc_rsp,
+    input  drain_t    drain,
+    output status_t   status
+);
+
+  // LIMIT TABLES
+  localparam int unsigned Modules = CFG.modules;
+  localparam int unsigned LaneCodes = 2 ** LaneCountW;
+  localparam int unsigned ValW = 12;  // signed, holds -3 * 511 .. T + 21
+
+  typedef logic signed [ValW-1:0] val_t;
+  typedef logic [LaneCodes-1:0][OccW:0] table_t;
+
+  function automatic table_t limit_table(input gdk_cfg_t cfg);
+    table_t result;
+    for (int unsigned lanes = 0; lanes < LaneCodes; lanes++) begin
+      result[lanes] = (OccW + 1)'(occupancy_limit(cfg, lanes));
+    end
+    return result;
+  endfunction
+
+  function automatic table_t headroom_table(input gdk_cfg_t cfg);
+    table_t result;
+    for (int unsigned lanes = 0; lanes < LaneCodes; lanes++) begin
+      result[lanes] = (OccW + 1)'(headroom(cfg, lanes));
+    end
+    return result;
+  endfunction
+
+  localparam table_t LimitTable = limit_table(CFG);
+  localparam table_t HeadroomTable = headroom_table(CFG);
+
+  // ACTIVE LIMITS
+  logic [LaneCountW-1:0] lanes;
+  val_t                  room;
+  val_t                  pool_room;
+  val_t                  reserved_sum;
+
+  always_comb begin
+    if (ctrl.out_lanes == '0) begin
+      lanes = LaneCountW'(1);
+    end else if (int'(ctrl.out_lanes) > CFG.out_lanes) begin
+      lanes = LaneCountW'(CFG.out_lanes);
+    end else begin
+      lanes = ctrl.out_lanes;
+    end
+    room = val_t'(HeadroomTable[lanes]);
+
+    reserved_sum = '0;
+    pool_room    = '0;
+    for (int m = 0; m < Modules; m++) begin
+      if (ctrl.enable[m]) begin
+        reserved_sum = reserved_sum + val_t'(ctrl.reservation[m]);
+        pool_room    = pool_room + room;
+      end
+    end
+  end
+
+  val_t                  limit_total;  // T
+  val_t                  limit_pool;  // P
+  val_t                  limit_pool_full;  // P - E * H
+  val_t                  limit_reserved;
+  val_t [MaxModules-1:0] limit_cap;
+  val_t [MaxModules-1:0] limit_cap_full;  // C - H
+  val_t [MaxModules-1:0] limit_reservation;
+  logic [MaxModules-1:0] limit_enable;
+
+  // Registered, so that the grant chain works with the settings that stage 1
+  // used a cycle earlier.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_total       <= '0;
+      limit_pool        <= '0;
+      limit_pool_full   <= '0;
+      limit_reserved    <= '0;
+      limit_cap         <= '0;
+      limit_cap_full    <= '0;
+      limit_reservation <= '0;
+      limit_enable      <= '0;
+    end else begin
+      limit_total     <= val_t'(LimitTable[lanes]);
+      limit_pool      <= val_t'(LimitTable[lanes]) - reserved_sum;
+      limit_pool_full <= val_t'(LimitTable[lanes]) - reserved_sum - pool_room;
+      limit_reserved  <= reserved_sum;
+      for (int m = 0; m < MaxModules; m++) begin
+        limit_cap[m]         <= val_t'(ctrl.cap[m]);
+        limit_cap_full[m]    <= val_t'(ctrl.cap[m]) - room;
+        limit_reservation[m] <= val_t'(ctrl.reservation[m]);
+        limit_enable[m]      <= (m < Modules) && ctrl.enable[m];
+      end
+    end
+  end
+
+  // OCCUPANCY
+  logic [MaxModules-1:0][OccW-1:0] occupancy;
+  logic [MaxModules-1:0][OccW-1:0] granted_words;
+  logic                            decide;
+
+  // STAGE 1: PER-MODULE TERMS
+  // Each module's own terms do not depend on the other decisions of the
+  // crossing, so they are formed a cycle ahead of the grant chain.
+  val_t [MaxModules-1:0]           pool_now;
+  val_t [MaxModules-1:0]           pool_full;
+  val_t [MaxModules-1:0]           pool_truncated;
+  logic [MaxModules-1:0]           own_full;
+  logic [MaxModules-1:0]           own_truncated;
+  val_t                            occupancy_total;
+  val_t                            pool_total;
+
+  val_t [MaxModules-1:0]           occupied;
+  val_t [MaxModules-1:0]           reserve;
+  val_t [MaxModules-1:0]           after_full;
+  val_t [MaxModules-1:0]           after_truncated;
+
+  always_comb begin
+    occupancy_total = '0;
+    pool_total      = '0;
+    for (int m = 0; m < MaxModules; m++) begin
+      occupied[m]        = val_t'(occupancy[m]);
+      reserve[m]         = val_t'(ctrl.reservation[m]);
+      after_full[m]      = occupied[m] + val_t'(alloc_req.words[m]);
+      after_truncated[m] = occupied[m] + val_t'(1);
+      own_full[m]        = after_full[m] <= reserve[m];
+      own_truncated[m]   = after_truncated[m] <= reserve[m];
+      pool_now[m]        = (occupied[m] > reserve[m]) ? occupied[m] - reserve[m] : '0;
+      pool_full[m]       = own_full[m] ? '0 : after_full[m] - reserve[m];
+      pool_truncated[m]  = own_truncated[m] ? '0 : after_truncated[m] - reserve[m];
+      occupancy_total    = occupancy_total + occupied[m];
+      if (m < Modules && ctrl.enable[m]) begin
+        pool_total = pool_total + pool_now[m];
+      end
+    end
+  end
+
+  logic                            stage_valid;
+  logic [MaxModules-1:0][LenW-1:0] stage_words;
+  logic [MaxModules-1:0]           stage_own_full;
+  logic [MaxModules-1:0]           stage_own_truncated;
+  val_t [MaxModules-1:0]           stage_pool_full;  // pool use after the full packet
+  val_t [MaxModules-1:0]           stage_pool_truncated;
+  val_t [MaxModules-1:0]           stage_step_full;  // change of the total pool use
+  val_t [MaxModules-1:0]           stage_step_truncated;
+  val_t                            stage_occupancy;
+  val_t                            stage_pool;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid          <= 1'b0;
+      stage_words          <= '0;
+      stage_own_full       <= '0;
+      stage_own_truncated  <= '0;
+      stage_pool_full      <= '0;
+      stage_pool_truncated <= '0;
+      stage_step_full      <= '0;
+      stage_step_truncated <= '0;
+      stage_occupancy      <= '0;
+      stage_pool           <= '0;
+    end else begin
+      stage_valid <= alloc_req.valid;
+      if (alloc_req.valid) begin
+        stage_words         <= alloc_req.words;
+        stage_own_full      <= own_full;
+        stage_own_truncated <= own_truncated;
+        stage_occupancy     <= occupancy_total;
+        stage_pool          <= pool_total;
+        for (int m = 0; m < MaxModules; m++) begin
+          stage_pool_full[m]      <= pool_full[m];
+          stage_pool_truncated[m] <= pool_truncated[m];
+          stage_step_full[m]      <= pool_full[m] - pool_now[m];
+          stage_step_truncated[m] <= pool_truncated[m] - pool_now[m];
+        end
+      end
+    end
+  end
+
+  // STAGE 2: GRANT CHAIN
+  logic [ModuleW-1:0]    grant_start;
+  logic [MaxModules-1:0] error_pending;
+  logic [MaxModules-1:0] grant_write;
+  logic [MaxModules-1:0] grant_truncate;
+  logic [MaxModules-1:0] grant_drop;
+  logic [MaxModules-1:0] grant_discard;
+  logic [MaxModules-1:0] grant_in_reservation;
+
+  always_comb begin
+    val_t total_run;
+    val_t pool_run;
+    total_run            = stage_occupancy;
+    pool_run             = stage_pool;
+    grant_write          = '0;
+    grant_truncate       = '0;
+    grant_drop           = '0;
+    grant_discard        = '0;
+    grant_in_reservation = '0;
+    granted_words        = '0;
+
+    for (int step = 0; step < Modules; step++) begin
+      int target;
+      target = int'(grant_start) + step;
+      target = (target >= Modules) ? target - Modules : target;
+
+      for (int m = 0; m < Modules; m++) begin
+        logic full_fits;
+        logic truncated_fits;
+        val_t words;
+        words = val_t'(stage_words[m]);
+        full_fits = (total_run + words <= limit_total)
+            && (stage_own_full[m]
+                || ((stage_pool_full[m] <= limit_cap_full[m])
+                    && (pool_run + stage_step_full[m] <= limit_pool_full)));
+        truncated_fits = (total_run + val_t'(1) <= limit_total)
+            && (stage_own_truncated[m]
+                || ((stage_pool_truncated[m] <= limit_cap[m])
+                    && (pool_run + stage_step_truncated[m] <= limit_pool)));
+        grant_in_reservation[m] = stage_own_full[m];
+
+        if (target == m && stage_valid && limit_enable[m]) begin
+          if (flush) begin
+            grant_discard[m] = 1'b1;
+          end else if (full_fits) begin
+            grant_write[m]   = 1'b1;
+            granted_words[m] = OccW'(stage_words[m]);
+            total_run        = total_run + words;
+            pool_run         = pool_run + stage_step_full[m];
+          end else if (truncated_fits) begin
+            grant_write[m]    = 1'b1;
+            grant_truncate[m] = 1'b1;
+            granted_words[m]  = OccW'(1);
+            total_run         = total_run + val_t'(1);
+            pool_run          = pool_run + stage_step_truncated[m];
+          end else begin
+            grant_drop[m] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign decide = stage_valid && !flush;
+
+  // RESPONSE AND STATUS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_rsp <= '0;
+      status    <= '0;
+    end else begin
+      alloc_rsp.valid    <= stage_valid;
+      alloc_rsp.write    <= grant_write;
+      alloc_rsp.truncate <= grant_truncate;
+      alloc_rsp.error    <= grant_write & error_pending;
+      status.accepted    <= grant_write & ~grant_truncate;
+      status.truncated   <= grant_truncate;
+      status.dropped     <= grant_drop;
+      status.discarded   <= grant_discard;
+      status.overflow    <= |grant_drop;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_pending <= '0;
+    end else begin
+      error_pending <= (error_pending & ~grant_write) | grant_drop;
+    end
+  end
+
+  // OCCUPANCY AND GRANT START
+  // The buffer is emptied by the time the flush ends, so the occupancy is held
+  // at zero for the whole flush and drains reported meanwhile are ignored.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      occupancy   <= '0;
+      grant_start <= '0;
+    end else if (flush) begin
+      occupancy   <= '0;
+      grant_start <= '0;
+    end else begin
+      for (int m = 0; m < MaxModules; m++) begin
+        occupancy[m] <= occupancy[m] + granted_words[m]
+            - (drain.valid ? OccW'(drain.words[m]) : OccW'(0));
+      end
+      if (decide) begin
+        grant_start <= (int'(grant_start) == Modules - 1) ? '0 : grant_start + 1'b1;
+      end
+    end
+  end
+
+  // ASSERTIONS
+  if (AllocLatency != 2) begin : g_latency
+    $error("the allocator answers in two cycles");
+  end
+
+  // The formal reader takes no implication or sequence, so the proofs state their
+  // own properties and these stay with simulation.
+`ifndef FORMAL
+  logic [OccW+1:0] occupancy_sum;
+  always_comb begin
+    occupancy_sum = '0;
+    for (int m = 0; m < MaxModules; m++) begin
+      occupancy_sum = occupancy_sum + (OccW + 2)'(occupancy[m]);
+    end
+  end
+
+  for (genvar m = 0; m < MaxModules; m++) begin : g_module_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+        drain.valid && !flush |-> OccW'(drain.words[m]) <= occupancy[m] + granted_words[m]);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !flush && limit_enable[m] |->
+        val_t'(occupancy[m]) <= limit_reservation[m] + limit_cap[m]);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        decide && limit_enable[m] && grant_in_reservation[m] && (limit_reserved <= limit_total)
+        |-> grant_write[m] && !grant_truncate[m]);
+
+    if (m >= Modules) begin : g_unbuilt
+      assert property (@(posedge clk) disable iff (!rst_n) occupancy[m] == '0);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !flush |-> val_t'(occupancy_sum) <= limit_total);
+
+  assert property (@(posedge clk) disable iff (!rst_n) occupancy_sum <= (OccW + 2)'(CFG.depth));
+
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_req.valid |-> ##AllocLatency alloc_rsp.valid);
+
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_rsp.valid |-> $past(
+      alloc_req.valid, AllocLatency
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (alloc_rsp.truncate & ~alloc_rsp.write) == '0);
+
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> occupancy == '0);
+
+  assert property (@(posedge clk) disable iff (!rst_n) buffer_apply |-> flush);
+
+  assert property (@(posedge clk) disable iff (!rst_n) tick.buffer_reset |-> flush);
+`endif
+
+endmodule
