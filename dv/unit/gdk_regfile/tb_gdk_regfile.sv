@@ -1,0 +1,1251 @@
+module tb_gdk_regfile;
+  import gdk_pkg::*;
+
+  localparam int unsigned Builds = 2;  // default, minimal
+  localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned MaxPending = 8;
+  localparam int unsigned Headroom = 32;
+  localparam int unsigned Depth = 384;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n;
+  int unsigned cycle_count = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle_count <= cycle_count + 1;
+    if (cycle_count > WatchdogCycles) begin
+      $fatal(1, "watchdog: no end after %0d cycles", WatchdogCycles);
+    end
+  end
+
+  // STIMULUS
+  gdk_tick_t tick;
+  gdk_reg_req_t reg_req;
+  logic buffer_apply;
+  gdk_timing_status_t timing_status;
+  gdk_align_status_t align_status;
+  gdk_alloc_status_t alloc_status;
+  gdk_fmt_status_t fmt_status;
+  int unsigned upset_marker;  // bits forced in this cycle, for the model
+
+  // DEVICES UNDER TEST
+  gdk_reg_rsp_t rsp[Builds];
+  gdk_ctrl_t ctrl[Builds];
+  logic [TotalCells-1:0][GainW-1:0] gain[Builds];
+  logic [TotalCells-1:0][ThrW-1:0] threshold[Builds];
+  logic config_error[Builds];
+  logic overflow[Builds];
+
+  gdk_regfile #(
+      .CFG(GDK_CFG_DEFAULT)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tick(tick),
+      .reg_req(reg_req),
+      .reg_rsp(rsp[0]),
+      .ctrl(ctrl[0]),
+      .gain(gain[0]),
+      .threshold(threshold[0]),
+      .buffer_apply(buffer_apply),
+      .timing_status(timing_status),
+      .align_status(align_status),
+      .alloc_status(alloc_status),
+      .fmt_status(fmt_status),
+      .config_error(config_error[0]),
+      .overflow(overflow[0])
+  );
+
+  gdk_regfile #(
+      .CFG(GDK_CFG_MINIMAL)
+  ) dut_minimal (
+      .clk(clk),
+      .rst_n(rst_n),
+      .tick(tick),
+      .reg_req(reg_req),
+      .reg_rsp(rsp[1]),
+      .ctrl(ctrl[1]),
+      .gain(gain[1]),
+      .threshold(threshold[1]),
+      .buffer_apply(buffer_apply),
+      .timing_status(timing_status),
+      .align_status(align_status),
+      .alloc_status(alloc_status),
+      .fmt_status(fmt_status),
+      .config_error(config_error[1]),
+      .overflow(overflow[1])
+  );
+
+  // REFERENCE MODEL STATE
+  typedef struct {
+    int unsigned threshold;
+    int unsigned index;
+    int unsigned value;
+    int unsigned cycle;
+  } pending_entry_t;
+
+  int unsigned           model_cycle;
+  logic           [ 2:0] m_enable_staged;
+  logic           [ 2:0] m_enable_active;
+  logic           [ 3:0] m_lanes_staged;
+  logic           [ 3:0] m_lanes_active;
+  logic           [ 3:0] m_ref_staged;
+  logic           [ 3:0] m_ref_active;
+  logic           [ 3:0] m_lock_good;
+  logic           [ 3:0] m_lock_bad;
+  logic           [ 5:0] m_mode;
+  logic           [ 4:0] m_bc_count;
+  logic           [ 7:0] m_rpt_period;
+  logic           [ 8:0] m_reservation_staged[         3];
+  logic           [ 8:0] m_reservation_active[         3];
+  logic           [ 8:0] m_cap_staged        [         3];
+  logic           [ 8:0] m_cap_active        [         3];
+  logic           [47:0] m_mask              [         3];
+  logic           [11:0] m_gain_read         [TotalCells];
+  logic           [11:0] m_gain_out          [TotalCells];
+  logic           [21:0] m_threshold_read    [TotalCells];
+  logic           [21:0] m_threshold_out     [TotalCells];
+  pending_entry_t        m_pending           [         $];
+  logic           [ 7:0] m_shadow            [         5];
+  logic           [39:0] m_hold;
+  logic           [ 5:0] m_config_error      [    Builds];
+  logic                  m_overflow;
+  logic                  m_lock_lost;
+  logic                  m_fc_error;
+  logic           [31:0] m_packets           [         3];
+  logic           [31:0] m_truncations       [         3];
+  logic           [15:0] m_drops             [         3];
+  logic           [15:0] m_discards          [         3];
+  logic           [15:0] m_lock_loss         [         3];
+  logic           [15:0] m_relock            [         3];
+  logic           [15:0] m_fc_errors;
+  logic           [15:0] m_phase_errors;
+  logic           [15:0] m_xid_mismatches;
+  logic           [15:0] m_upsets;
+  int unsigned           m_upset_delay       [         2];
+  logic           [31:0] m_snap_word         [  MaxLanes];
+  logic           [11:0] m_snap_bunch;
+  logic           [31:0] m_snap_orbit;
+  logic           [ 4:0] m_snap_xid;
+  logic                  m_rsp_valid;
+  logic           [ 7:0] m_rsp_data          [    Builds];
+
+  // REFERENCE LIMITS
+  function automatic int ref_limit(int lanes);
+    int rows;
+    rows = 33 * lanes - 5;
+    if (lanes == 0) return 0;
+    return (rows < Depth) ? rows : Depth;
+  endfunction
+
+  function automatic int ref_headroom(int lanes);
+    int limit;
+    limit = ref_limit(lanes);
+    if (lanes == 0) return 0;
+    for (int rows = 1; rows < 4 * Depth; rows++) begin
+      if (rows * lanes - (rows + 7) / 8 >= limit) return rows - 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic logic ref_mode_built(int build, logic [1:0] mode);
+    if (build == 0) return 1'b1;
+    return mode == 2'd0;
+  endfunction
+
+  function automatic logic [5:0] ref_config_error(int build);
+    logic [5:0] error;
+    int room;
+    int reserved;
+    error = '0;
+    room = ref_headroom(int'(m_lanes_staged));
+    reserved = 0;
+    for (int m = 0; m < 3; m++) begin
+      if (m_enable_staged[m]) begin
+        reserved += int'(m_reservation_staged[m]) + room;
+        if (int'(m_cap_staged[m]) < room) error[0] = 1'b1;
+      end
+    end
+    error[1] = reserved > ref_limit(int'(m_lanes_staged));
+    for (int m = 0; m < 3; m++) begin
+      if (!ref_mode_built(build, m_mode[2*m+:2])) error[2] = 1'b1;
+    end
+    error[3] = (m_lanes_staged == 0) || (m_lanes_staged > 12);
+    error[4] = (m_bc_count == 0) || (m_bc_count > 16);
+    error[5] = (m_rpt_period == 0);
+    return error;
+  endfunction
+
+  // REFERENCE READ
+  function automatic logic [7:0] byte_of(logic [63:0] value, int index);
+    return value[8*index+:8];
+  endfunction
+
+  // Byte index within a latched register, or -1 for any other address.
+  function automatic int ref_latched(logic [15:0] address, output logic [39:0] value);
+    int offset;
+    int m;
+    value = '0;
+    if (address inside {[16'h0802 : 16'h0803]}) begin
+      value = 40'(m_upsets);
+      return int'(address - 16'h0802);
+    end
+    if (address inside {[16'h0808 : 16'h080C]}) begin
+      value = 40'(align_status.lane_locked);
+      return int'(address - 16'h0808);
+    end
+    if (address inside {[16'h0812 : 16'h0813]}) begin
+      value = 40'(tick.bunch);
+      return int'(address - 16'h0812);
+    end
+    if (address inside {[16'h0814 : 16'h0817]}) begin
+      value = 40'(tick.orbit);
+      return int'(address - 16'h0814);
+    end
+    if (address inside {[16'h0818 : 16'h0819]}) begin
+      value = 40'(m_fc_errors);
+      return int'(address - 16'h0818);
+    end
+    if (address inside {[16'h081A : 16'h081B]}) begin
+      value = 40'(m_phase_errors);
+      return int'(address - 16'h081A);
+    end
+    if (address inside {[16'h081C : 16'h081D]}) begin
+      value = 40'(m_xid_mismatches);
+      return int'(address - 16'h081C);
+    end
+    if (address inside {[16'h0840 : 16'h089F]}) begin
+      m = int'(address - 16'h0840) / 32;
+      offset = int'(address - 16'h0840) % 32;
+      if (offset < 4) begin
+        value = 40'(m_packets[m]);
+        return offset;
+      end
+      if (offset < 8) begin
+        value = 40'(m_truncations[m]);
+        return offset - 4;
+      end
+      if (offset < 10) begin
+        value = 40'(m_drops[m]);
+        return offset - 8;
+      end
+      if (offset < 12) begin
+        value = 40'(m_discards[m]);
+        return offset - 10;
+      end
+      if (offset < 14) begin
+        value = 40'(m_lock_loss[m]);
+        return offset - 12;
+      end
+      if (offset < 16) begin
+        value = 40'(m_relock[m]);
+        return offset - 14;
+      end
+      return -1;
+    end
+    if (address inside {[16'h0900 : 16'h098F]}) begin
+      value = 40'(m_snap_word[int'(address-16'h0900)/4]);
+      return int'(address - 16'h0900) % 4;
+    end
+    if (address inside {[16'h0990 : 16'h0991]}) begin
+      value = 40'(m_snap_bunch);
+      return int'(address - 16'h0990);
+    end
+    if (address inside {[16'h0994 : 16'h0997]}) begin
+      value = 40'(m_snap_orbit);
+      return int'(address - 16'h0994);
+    end
+    return -1;
+  endfunction
+
+  function automatic logic [7:0] ref_plain_read(int build, logic [15:0] address);
+    int offset;
+    case (address)
+      16'h0000: return 8'h47;
+      16'h0001: return 8'h01;
+      16'h0002: return (build == 0) ? 8'h07 : 8'h00;
+      16'h0010: return 8'(m_enable_staged);
+      16'h0011: return 8'(m_lanes_staged);
+      16'h0012: return 8'(m_ref_staged);
+      16'h0013: return 8'(m_lock_good);
+      16'h0014: return 8'(m_lock_bad);
+      16'h0015: return 8'(m_mode);
+      16'h0016: return 8'(m_bc_count);
+      16'h0017: return m_rpt_period;
+      16'h0800:
+      return {3'b0, m_fc_error, m_lock_lost, tick.run, m_overflow, |m_config_error[build]};
+      16'h0801: return 8'(m_config_error[build]);
+      16'h0810: return 8'(tick.xid);
+      16'h0998: return 8'(m_snap_xid);
+      default: ;
+    endcase
+    if (address inside {[16'h0020 : 16'h0025]}) begin
+      offset = int'(address - 16'h0020);
+      return byte_of(64'(m_reservation_staged[offset/2]), offset % 2);
+    end
+    if (address inside {[16'h0028 : 16'h002D]}) begin
+      offset = int'(address - 16'h0028);
+      return byte_of(64'(m_cap_staged[offset/2]), offset % 2);
+    end
+    if (address inside {[16'h0030 : 16'h0047]}) begin
+      offset = int'(address - 16'h0030);
+      if (offset % 8 < 6) return byte_of(64'(m_mask[offset/8]), offset % 8);
+      return 8'h00;
+    end
+    if (address inside {[16'h0100 : 16'h021F]}) begin
+      offset = int'(address - 16'h0100);
+      return byte_of(64'(m_gain_read[offset/2]), offset % 2);
+    end
+    if (address inside {[16'h0400 : 16'h063F]}) begin
+      offset = int'(address - 16'h0400);
+      return byte_of(64'(m_threshold_read[offset/4]), offset % 4);
+    end
+    return 8'h00;
+  endfunction
+
+  // REFERENCE WRITE
+  function automatic void ref_write(logic [15:0] address, logic [7:0] data);
+    int offset;
+    pending_entry_t entry;
+    case (address)
+      16'h0010: m_enable_staged = data[2:0];
+      16'h0011: m_lanes_staged = data[3:0];
+      16'h0012: m_ref_staged = data[3:0];
+      16'h0013: m_lock_good = data[3:0];
+      16'h0014: m_lock_bad = data[3:0];
+      16'h0015: m_mode = data[5:0];
+      16'h0016: m_bc_count = data[4:0];
+      16'h0017: m_rpt_period = data;
+      default:  ;
+    endcase
+    if (address inside {[16'h0020 : 16'h0025]}) begin
+      offset = int'(address - 16'h0020);
+      if (offset % 2 == 0) m_shadow[0] = data;
+      else m_reservation_staged[offset/2] = {data[0], m_shadow[0]};
+    end
+    if (address inside {[16'h0028 : 16'h002D]}) begin
+      offset = int'(address - 16'h0028);
+      if (offset % 2 == 0) m_shadow[0] = data;
+      else m_cap_staged[offset/2] = {data[0], m_shadow[0]};
+    end
+    if (address inside {[16'h0030 : 16'h0047]}) begin
+      offset = int'(address - 16'h0030);
+      if (offset % 8 < 5) begin
+        m_shadow[offset%8] = data;
+      end else if (offset % 8 == 5) begin
+        m_mask[offset/8] = {data, m_shadow[4], m_shadow[3], m_shadow[2], m_shadow[1], m_shadow[0]};
+      end
+    end
+    if (address inside {[16'h0100 : 16'h021F]}) begin
+      offset = int'(address - 16'h0100);
+      if (offset % 2 == 0) begin
+        m_shadow[0] = data;
+      end else begin
+        entry = '{
+            threshold: 0,
+            index: offset / 2,
+            value: {data[3:0], m_shadow[0]},
+            cycle: model_cycle
+        };
+        m_gain_read[offset/2] = 12'(entry.value);
+        m_pending.push_back(entry);
+      end
+    end
+    if (address inside {[16'h0400 : 16'h063F]}) begin
+      offset = int'(address - 16'h0400);
+      if (offset % 4 < 3) begin
+        m_shadow[offset%4] = data;
+      end else begin
+        entry = '{
+            threshold: 1,
+            index: offset / 4,
+            value: {m_shadow[2][5:0], m_shadow[1], m_shadow[0]},
+            cycle: model_cycle
+        };
+        m_threshold_read[offset/4] = 22'(entry.value);
+        m_pending.push_back(entry);
+      end
+    end
+  endfunction
+
+  // REFERENCE RESET
+  function automatic void ref_reset();
+    model_cycle = 0;
+    m_enable_staged = 3'h7;
+    m_enable_active = 3'h7;
+    m_lanes_staged = 4'd12;
+    m_lanes_active = 4'd12;
+    m_ref_staged = 4'd4;
+    m_ref_active = 4'd4;
+    m_lock_good = 4'd4;
+    m_lock_bad = 4'd4;
+    m_mode = '0;
+    m_bc_count = 5'd16;
+    m_rpt_period = 8'd1;
+    for (int m = 0; m < 3; m++) begin
+      m_reservation_staged[m] = 9'd64;
+      m_reservation_active[m] = 9'd64;
+      m_cap_staged[m] = 9'd96;
+      m_cap_active[m] = 9'd96;
+      m_mask[m] = '0;
+      m_packets[m] = '0;
+      m_truncations[m] = '0;
+      m_drops[m] = '0;
+      m_discards[m] = '0;
+      m_lock_loss[m] = '0;
+      m_relock[m] = '0;
+    end
+    for (int c = 0; c < TotalCells; c++) begin
+      m_gain_read[c] = 12'h800;
+      m_gain_out[c] = 12'h800;
+      m_threshold_read[c] = 22'h3FFFFF;
+      m_threshold_out[c] = 22'h3FFFFF;
+    end
+    m_pending.delete();
+    for (int b = 0; b < 5; b++) m_shadow[b] = '0;
+    m_hold = '0;
+    for (int build = 0; build < Builds; build++) m_config_error[build] = '0;
+    m_overflow = 1'b0;
+    m_lock_lost = 1'b0;
+    m_fc_error = 1'b0;
+    m_fc_errors = '0;
+    m_phase_errors = '0;
+    m_xid_mismatches = '0;
+    m_upsets = '0;
+    m_upset_delay[0] = 0;
+    m_upset_delay[1] = 0;
+    for (int lane = 0; lane < MaxLanes; lane++) m_snap_word[lane] = '0;
+    m_snap_bunch = '0;
+    m_snap_orbit = '0;
+    m_snap_xid   = '0;
+    m_rsp_valid  = 1'b0;
+    for (int build = 0; build < Builds; build++) m_rsp_data[build] = '0;
+  endfunction
+
+  // REFERENCE CYCLE
+  function automatic void ref_cycle();
+    logic [39:0] latched_value;
+    int latched_byte;
+    logic [5:0] next_config_error[Builds];
+    logic status_write;
+    pending_entry_t remaining[$];
+
+    // Read response
+    m_rsp_valid = reg_req.valid && !reg_req.write;
+    for (int build = 0; build < Builds; build++) m_rsp_data[build] = '0;
+    if (m_rsp_valid) begin
+      latched_byte = ref_latched(reg_req.addr, latched_value);
+      for (int build = 0; build < Builds; build++) begin
+        if (latched_byte == 0) m_rsp_data[build] = latched_value[7:0];
+        else if (latched_byte > 0) m_rsp_data[build] = m_hold[8*latched_byte+:8];
+        else m_rsp_data[build] = ref_plain_read(build, reg_req.addr);
+      end
+      if (latched_byte == 0) m_hold = latched_value;
+    end
+
+    // Configuration error from this cycle's settings
+    for (int build = 0; build < Builds; build++) next_config_error[build] = ref_config_error(build);
+
+    // Sticky status
+    status_write = reg_req.valid && reg_req.write && (reg_req.addr == 16'h0800);
+    if (alloc_status.overflow) m_overflow = 1'b1;
+    else if (status_write && reg_req.wdata[1]) m_overflow = 1'b0;
+    if (|align_status.lock_loss) m_lock_lost = 1'b1;
+    else if (status_write && reg_req.wdata[3]) m_lock_lost = 1'b0;
+    if (timing_status.fc_error || timing_status.phase_error) m_fc_error = 1'b1;
+    else if (status_write && reg_req.wdata[4]) m_fc_error = 1'b0;
+
+    // Counters
+    for (int m = 0; m < 3; m++) begin
+      m_packets[m] += 32'(alloc_status.accepted[m]);
+      m_truncations[m] += 32'(alloc_status.truncated[m]);
+      m_drops[m] += 16'(alloc_status.dropped[m]);
+      m_discards[m] += 16'(alloc_status.discarded[m]) + 16'(fmt_status.discarded[m]);
+      m_lock_loss[m] += 16'(align_status.lock_loss[m]);
+      m_relock[m] += 16'(align_status.relock[m]);
+    end
+    m_fc_errors += 16'(timing_status.fc_error);
+    m_phase_errors += 16'(timing_status.phase_error);
+    m_xid_mismatches += 16'(align_status.xid_mismatch);
+    m_upsets += 16'(m_upset_delay[1]);
+    m_upset_delay[1] = m_upset_delay[0];
+    m_upset_delay[0] = upset_marker;
+
+    // Snapshot
+    if (align_status.snap_valid) begin
+      for (int lane = 0; lane < MaxLanes; lane++) m_snap_word[lane] = align_status.snap_word[lane];
+      m_snap_bunch = tick.bunch;
+      m_snap_orbit = tick.orbit;
+      m_snap_xid   = tick.xid;
+    end
+
+    // Staged settings
+    if (buffer_apply) begin
+      m_enable_active = m_enable_staged;
+      m_lanes_active = m_lanes_staged;
+      m_reservation_active = m_reservation_staged;
+      m_cap_active = m_cap_staged;
+    end
+    if (tick.link_reset) m_ref_active = m_ref_staged;
+
+    // Gains and thresholds reach the outputs after a cycle without tick.first
+    foreach (m_pending[i]) begin
+      if (m_pending[i].cycle < model_cycle && !tick.first) begin
+        if (m_pending[i].threshold != 0)
+          m_threshold_out[m_pending[i].index] = 22'(m_pending[i].value);
+        else m_gain_out[m_pending[i].index] = 12'(m_pending[i].value);
+      end else begin
+        remaining.push_back(m_pending[i]);
+      end
+    end
+    m_pending = remaining;
+
+    // Bus write
+    if (reg_req.valid && reg_req.write) ref_write(reg_req.addr, reg_req.wdata);
+
+    for (int build = 0; build < Builds; build++) m_config_error[build] = next_config_error[build];
+    model_cycle++;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ref_reset();
+    end else begin
+      ref_cycle();
+    end
+  end
+
+  // OUTPUT CHECKS
+  int unsigned model_checks = 0;
+  int unsigned model_errors = 0;
+  logic checks_enabled = 1'b0;
+
+  function automatic gdk_ctrl_t ref_ctrl(int build);
+    gdk_ctrl_t expected;
+    expected = '0;
+    expected.enable = m_enable_active;
+    expected.out_lanes = m_lanes_active;
+    for (int m = 0; m < 3; m++) begin
+      expected.reservation[m] = m_reservation_active[m];
+      expected.cap[m] = m_cap_active[m];
+      expected.mask[m] = m_mask[m];
+      expected.mode[m] = ref_mode_built(build, m_mode[2*m+:2]) ? gdk_mode_e'(m_mode[2*m+:2]) :
+          MODE_THRESHOLD;
+    end
+    expected.ref_latency = m_ref_active;
+    expected.lock_good = m_lock_good;
+    expected.lock_bad = m_lock_bad;
+    expected.bc_count = m_bc_count;
+    expected.rpt_period = m_rpt_period;
+    return expected;
+  endfunction
+
+  function automatic void output_mismatch(string what, int build);
+    model_errors++;
+    if (model_errors < 20) begin
+      $error("cycle %0d build %0d: %s differs from the model", cycle_count, build, what);
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n && checks_enabled) begin
+      for (int build = 0; build < Builds; build++) begin
+        if (rsp[build].valid !== m_rsp_valid) output_mismatch("reg_rsp.valid", build);
+        if (m_rsp_valid && (rsp[build].rdata !== m_rsp_data[build])) begin
+          output_mismatch($sformatf(
+                          "reg_rsp.rdata %02h (model %02h)", rsp[build].rdata, m_rsp_data[build]),
+                          build);
+        end
+        if (ctrl[build] !== ref_ctrl(build)) output_mismatch("ctrl", build);
+        for (int c = 0; c < TotalCells; c++) begin
+          if (gain[build][c] !== m_gain_out[c]) output_mismatch($sformatf("gain %0d", c), build);
+          if (threshold[build][c] !== m_threshold_out[c]) begin
+            output_mismatch($sformatf("threshold %0d", c), build);
+          end
+        end
+        if (config_error[build] !== |m_config_error[build]) output_mismatch("config_error", build);
+        if (overflow[build] !== m_overflow) output_mismatch("overflow", build);
+        model_checks++;
+      end
+    end
+  end
+
+  // DRIVER
+  int unsigned       directed_checks = 0;
+  int unsigned       directed_errors = 0;
+  logic              traffic = 1'b0;
+  logic              tick_enabled = 1'b0;
+  logic              request_counter_reset = 1'b0;
+  logic              request_link_reset = 1'b0;
+  logic              request_snapshot = 1'b0;
+  logic        [7:0] read_data                    [Builds];
+
+  task automatic advance_tick();
+    logic first_next;
+    first_next = tick.run && !tick.first;
+    tick.counter_reset = 1'b0;
+    tick.orbit_reset = 1'b0;
+    tick.link_reset = 1'b0;
+    tick.buffer_reset = 1'b0;
+    tick.snapshot = 1'b0;
+    if (!tick_enabled) begin
+      tick.run   = 1'b0;
+      tick.first = 1'b0;
+      return;
+    end
+    tick.run   = 1'b1;
+    tick.first = first_next;
+    if (first_next) begin
+      tick.xid = tick.xid + 1'b1;
+      if (tick.bunch == 12'(BunchesPerOrbit - 1)) begin
+        tick.bunch = '0;
+        tick.orbit = tick.orbit + 1;
+      end else begin
+        tick.bunch = tick.bunch + 1'b1;
+      end
+      if (request_counter_reset) begin
+        tick.counter_reset = 1'b1;
+        tick.xid = '0;
+        tick.bunch = '0;
+        request_counter_reset = 1'b0;
+      end
+      if (request_link_reset) begin
+        tick.link_reset = 1'b1;
+        request_link_reset = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic drive_status();
+    timing_status = '0;
+    alloc_status = '0;
+    fmt_status = '0;
+    align_status.lock_loss = '0;
+    align_status.relock = '0;
+    align_status.xid_mismatch = '0;
+    align_status.snap_valid = 1'b0;
+    if (request_snapshot) begin
+      align_status.snap_valid = 1'b1;
+      for (int lane = 0; lane < MaxLanes; lane++) align_status.snap_word[lane] = $urandom;
+      request_snapshot = 1'b0;
+    end
+    if (!traffic) return;
+    for (int m = 0; m < 3; m++) begin
+      alloc_status.accepted[m] = ($urandom_range(0, 3) != 0);
+      alloc_status.truncated[m] = ($urandom_range(0, 5) == 0);
+      alloc_status.dropped[m] = ($urandom_range(0, 20) == 0);
+      alloc_status.discarded[m] = ($urandom_range(0, 15) == 0);
+      fmt_status.discarded[m] = ($urandom_range(0, 15) == 0) ? 9'($urandom) : '0;
+      align_status.lock_loss[m] = ($urandom_range(0, 9) == 0) ? 4'($urandom) : '0;
+      align_status.relock[m] = ($urandom_range(0, 9) == 0) ? 4'($urandom) : '0;
+    end
+    fmt_status.applied = ($urandom_range(0, 30) == 0);
+    alloc_status.overflow = ($urandom_range(0, 60) == 0);
+    align_status.xid_mismatch = ($urandom_range(0, 7) == 0) ? 6'($urandom) : '0;
+    if ($urandom_range(0, 40) == 0) align_status.lane_locked = {4'($urandom), 32'($urandom)};
+    if ($urandom_range(0, 150) == 0) begin
+      align_status.snap_valid = 1'b1;
+      for (int lane = 0; lane < MaxLanes; lane++) align_status.snap_word[lane] = $urandom;
+    end
+    timing_status.fc_error = ($urandom_range(0, 40) == 0);
+    timing_status.phase_error = ($urandom_range(0, 40) == 0);
+  endtask
+
+  // One cycle: wait for the negedge, take the response, drive the next inputs.
+  task automatic step();
+    @(negedge clk);
+    for (int build = 0; build < Builds; build++) read_data[build] = rsp[build].rdata;
+    reg_req = '0;
+    buffer_apply = 1'b0;
+    upset_marker = 0;
+    advance_tick();
+    drive_status();
+  endtask
+
+  task automatic idle(int cycles);
+    repeat (cycles) step();
+  endtask
+
+  task automatic bus_write(logic [15:0] address, logic [7:0] data);
+    reg_req = '{valid: 1'b1, write: 1'b1, addr: address, wdata: data};
+    step();
+  endtask
+
+  task automatic bus_read(logic [15:0] address);
+    reg_req = '{valid: 1'b1, write: 1'b0, addr: address, wdata: '0};
+    step();
+  endtask
+
+  task automatic write_bytes(logic [15:0] address, logic [63:0] value, int bytes);
+    for (int b = 0; b < bytes; b++) begin
+      bus_write(address + 16'(b), value[8*b+:8]);
+      step();
+    end
+  endtask
+
+  task automatic apply_staged();
+    buffer_apply = 1'b1;
+    step();
+  endtask
+
+  task automatic expect_value(string what, logic [63:0] seen, logic [63:0] expected);
+    directed_checks++;
+    if (seen !== expected) begin
+      directed_errors++;
+      $error("cycle %0d: %s is %0h, expected %0h", cycle_count, what, seen, expected);
+    end
+  endtask
+
+  // Reads both builds and checks the byte against an expected value.
+  task automatic read_expect(logic [15:0] address, logic [7:0] expected);
+    bus_read(address);
+    for (int build = 0; build < Builds; build++) begin
+      expect_value($sformatf("read %04h build %0d", address, build), 64'(read_data[build]),
+                   64'(expected));
+    end
+  endtask
+
+  task automatic wait_first();
+    do step(); while (!tick.first);
+  endtask
+
+  // ADDRESS LISTS
+  logic [15:0] mapped_addresses[$];
+
+  function automatic void build_address_list();
+    mapped_addresses.delete();
+    for (int a = 16'h0000; a <= 16'h0002; a++) mapped_addresses.push_back(16'(a));
+    for (int a = 16'h0010; a <= 16'h0017; a++) mapped_addresses.push_back(16'(a));
+    for (int a = 16'h0020; a <= 16'h0025; a++) mapped_addresses.push_back(16'(a));
+    for (int a = 16'h0028; a <= 16'h002D; a++) mapped_addresses.push_back(16'(a));
+    for (int m = 0; m < 3; m++) begin
+      for (int b = 0; b < 6; b++) mapped_addresses.push_back(16'(16'h0030 + 8 * m + b));
+    end
+    for (int a = 16'h0100; a < 16'h0220; a++) mapped_addresses.push_back(16'(a));
+    for (int a = 16'h0400; a < 16'h0640; a++) mapped_addresses.push_back(16'(a));
+    for (int a = 16'h0800; a <= 16'h0803; a++) mapped_addresses.push_back(16'(a));
+    for (int a = 16'h0808; a <= 16'h080C; a++) mapped_addresses.push_back(16'(a));
+    mapped_addresses.push_back(16'h0810);
+    for (int a = 16'h0812; a <= 16'h081D; a++) mapped_addresses.push_back(16'(a));
+    for (int m = 0; m < 3; m++) begin
+      for (int b = 0; b < 16; b++) mapped_addresses.push_back(16'(16'h0840 + 32 * m + b));
+    end
+    for (int a = 16'h0900; a < 16'h0992; a++) mapped_addresses.push_back(16'(a));
+    for (int a = 16'h0994; a <= 16'h0998; a++) mapped_addresses.push_back(16'(a));
+  endfunction
+
+  function automatic logic is_mapped(logic [15:0] address);
+    foreach (mapped_addresses[i]) if (mapped_addresses[i] == address) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // TESTS
+  task automatic test_reset();
+    // Reset values, read in the first cycle after reset
+    read_expect(RegChipId, 8'h47);
+    read_expect(RegRevision, 8'h01);
+    bus_read(RegBuild);
+    expect_value("build, default", 64'(read_data[0]), 64'h07);
+    expect_value("build, minimal", 64'(read_data[1]), 64'h00);
+    read_expect(RegEnable, 8'h07);
+    read_expect(RegOutLanes, 8'd12);
+    read_expect(RegRefLatency, 8'd4);
+    read_expect(RegLockGood, 8'd4);
+    read_expect(RegLockBad, 8'd4);
+    read_expect(RegMode, 8'd0);
+    read_expect(RegBcCount, 8'd16);
+    read_expect(RegRptPeriod, 8'd1);
+    for (int m = 0; m < 3; m++) begin
+      read_expect(RegReservation + 16'(2 * m), 8'd64);
+      read_expect(RegReservation + 16'(2 * m + 1), 8'd0);
+      read_expect(RegCap + 16'(2 * m), 8'd96);
+      read_expect(RegCap + 16'(2 * m + 1), 8'd0);
+    end
+    for (int c = 0; c < TotalCells; c += 29) begin
+      read_expect(RegGain + 16'(2 * c), 8'h00);
+      read_expect(RegGain + 16'(2 * c + 1), 8'h08);
+      read_expect(RegThreshold + 16'(4 * c), 8'hFF);
+      read_expect(RegThreshold + 16'(4 * c + 2), 8'h3F);
+      read_expect(RegThreshold + 16'(4 * c + 3), 8'h00);
+    end
+    read_expect(RegStatus, 8'h00);
+    read_expect(RegConfigError, 8'h00);
+    for (int build = 0; build < Builds; build++) begin
+      expect_value("reset gain", 64'(gain[build][TotalCells-1]), 64'h800);
+      expect_value("reset threshold", 64'(threshold[build][0]), 64'h3FFFFF);
+      expect_value("reset enable", 64'(ctrl[build].enable), 64'h7);
+      expect_value("reset cap", 64'(ctrl[build].cap[2]), 64'd96);
+    end
+    foreach (mapped_addresses[i]) bus_read(mapped_addresses[i]);
+  endtask
+
+  task automatic test_control();
+    logic [7:0] enable_value;
+    tick_enabled = 1'b1;
+    idle(6);
+    for (int round = 0; round < 6; round++) begin
+      enable_value = 8'($urandom);
+      bus_write(RegEnable, enable_value);
+      bus_write(RegOutLanes, 8'($urandom));
+      bus_write(RegRefLatency, 8'($urandom));
+      bus_write(RegLockGood, 8'($urandom));
+      bus_write(RegLockBad, 8'($urandom));
+      bus_write(RegMode, 8'($urandom));
+      bus_write(RegBcCount, 8'($urandom));
+      bus_write(RegRptPeriod, 8'($urandom));
+      for (int m = 0; m < 3; m++) begin
+        write_bytes(RegReservation + 16'(2 * m), 64'($urandom), 2);
+        write_bytes(RegCap + 16'(2 * m), 64'($urandom), 2);
+        write_bytes(RegMask + 16'(8 * m), {$urandom, $urandom}, 6);
+      end
+      idle(3);
+
+      // Staged values stay off ctrl until the buffer switch
+      read_expect(RegEnable, {5'b0, enable_value[2:0]});
+      if (round % 2 == 0) begin
+        apply_staged();
+        step();
+        for (int build = 0; build < Builds; build++) begin
+          expect_value("enable after apply", 64'(ctrl[build].enable), 64'(enable_value[2:0]));
+        end
+      end
+      if (round % 3 == 0) begin
+        request_link_reset = 1'b1;
+        idle(4);
+      end
+      foreach (mapped_addresses[i]) begin
+        if (mapped_addresses[i] < 16'h0100) bus_read(mapped_addresses[i]);
+      end
+
+      // A write that meets the switch waits for the next one
+      reg_req = '{valid: 1'b1, write: 1'b1, addr: RegEnable, wdata: 8'($urandom)};
+      buffer_apply = 1'b1;
+      step();
+      idle(2);
+    end
+  endtask
+
+  task automatic test_cells();
+    int target;
+    logic [21:0] value;
+    logic [11:0] old_gain;
+    logic [21:0] old_threshold;
+    logic [11:0] previous_gain;
+    logic [21:0] previous_threshold;
+    logic gain_written;
+
+    // Every gain and threshold, with the crossing phase stopped
+    for (int c = 0; c < TotalCells; c++) begin
+      write_bytes(RegGain + 16'(2 * c), 64'($urandom), 2);
+      write_bytes(RegThreshold + 16'(4 * c), 64'($urandom), 4);
+    end
+    idle(3);
+    for (int a = int'(RegGain); a < int'(RegGain) + 2 * TotalCells; a++) bus_read(16'(a));
+    for (int a = int'(RegThreshold); a < int'(RegThreshold) + 4 * TotalCells; a++) bus_read(16'(a));
+
+    tick_enabled = 1'b1;
+    idle(5);
+    for (int round = 0; round < 40; round++) begin
+      target = $urandom_range(0, TotalCells - 1);
+      value = 22'($urandom);
+      old_gain = gain[0][target];
+      old_threshold = threshold[0][target];
+
+      // Lower bytes do not move the driven value
+      bus_write(RegGain + 16'(2 * target), value[7:0]);
+      idle($urandom_range(0, 4));
+      expect_value("gain before its last byte", 64'(gain[0][target]), 64'(old_gain));
+      bus_write(RegThreshold + 16'(4 * target), value[7:0]);
+      bus_write(RegThreshold + 16'(4 * target + 1), value[15:8]);
+      bus_write(RegThreshold + 16'(4 * target + 2), {2'b0, value[21:16]});
+      idle($urandom_range(0, 3));
+      expect_value("threshold before its last byte", 64'(threshold[0][target]), 64'(old_threshold));
+
+      // The last byte commits, the output changes only entering a tick.first cycle
+      gain_written = ($urandom_range(0, 1) == 0);
+      if (gain_written) begin
+        bus_write(RegGain + 16'(2 * target + 1), {4'b0, value[11:8]});
+      end else begin
+        bus_write(RegThreshold + 16'(4 * target + 3), 8'($urandom));
+      end
+      previous_gain = gain[0][target];
+      previous_threshold = threshold[0][target];
+      for (int wait_cycle = 0; wait_cycle < 6; wait_cycle++) begin
+        step();
+        if (tick.run && !tick.first) begin
+          expect_value("gain outside tick.first", 64'(gain[0][target]), 64'(previous_gain));
+          expect_value("threshold outside tick.first", 64'(threshold[0][target]),
+                       64'(previous_threshold));
+        end
+        previous_gain = gain[0][target];
+        previous_threshold = threshold[0][target];
+      end
+      if (gain_written) begin
+        expect_value("gain after commit", 64'(gain[1][target]), 64'(value[11:0]));
+      end else begin
+        expect_value("threshold after commit", 64'(threshold[1][target]), 64'(value));
+      end
+      bus_read(RegGain + 16'(2 * target));
+      bus_read(RegGain + 16'(2 * target + 1));
+      bus_read(RegThreshold + 16'(4 * target + 2));
+    end
+
+    // Commits in consecutive cycles both land, the second one in a tick.first cycle
+    checks_enabled = 1'b0;
+    bus_write(RegGain + 16'd20, 8'h5C);
+    do step(); while (tick.first);
+    bus_write(RegGain + 16'd21, 8'h01);
+    bus_write(RegGain + 16'd23, 8'h02);
+    idle(6);
+    checks_enabled = 1'b1;
+    for (int build = 0; build < Builds; build++) begin
+      expect_value("first of two commits", 64'(gain[build][10]), 64'h15C);
+      expect_value("second of two commits", 64'(gain[build][11]), 64'h25C);
+    end
+
+    // Back-to-back reads right after a commit return the new value
+    target = 77;
+    bus_write(RegGain + 16'(2 * target), 8'hA5);
+    bus_write(RegGain + 16'(2 * target + 1), 8'hF3);
+    read_expect(RegGain + 16'(2 * target), 8'hA5);
+    read_expect(RegGain + 16'(2 * target + 1), 8'h03);
+    idle(4);
+    for (int build = 0; build < Builds; build++) begin
+      expect_value("gain 77", 64'(gain[build][target]), 64'h3A5);
+    end
+  endtask
+
+  task automatic test_status();
+    tick_enabled = 1'b1;
+    traffic = 1'b1;
+    idle(20);
+    for (int round = 0; round < 30; round++) begin
+      idle($urandom_range(5, 200));
+
+      // Multi-byte values in order, with traffic between the bytes
+      for (int a = int'(RegStatus); a <= int'(RegXidMismatch) + 1; a++) begin
+        bus_read(16'(a));
+        if ($urandom_range(0, 2) == 0) idle($urandom_range(1, 5));
+      end
+      for (int m = 0; m < 3; m++) begin
+        for (int b = 0; b < 16; b++) begin
+          bus_read(16'(int'(RegModuleCounters) + 32 * m + b));
+          idle($urandom_range(0, 3));
+        end
+      end
+      if (round % 5 == 0) begin
+        for (int a = int'(RegSnapWord); a <= int'(RegSnapXid); a++) bus_read(16'(a));
+      end
+
+      // Clear the sticky bits with random masks
+      bus_write(RegStatus, 8'($urandom));
+      bus_read(RegStatus);
+    end
+
+    // Clear under no traffic
+    traffic = 1'b0;
+    idle(3);
+    bus_write(RegStatus, 8'hFF);
+    bus_read(RegStatus);
+    expect_value("status after clearing", 64'(read_data[0] & 8'h1A), 64'h00);
+    request_snapshot = 1'b1;
+    idle(2);
+    for (int a = int'(RegSnapWord); a <= int'(RegSnapXid); a++) bus_read(16'(a));
+  endtask
+
+  task automatic test_unmapped();
+    logic [7:0] data;
+    tick_enabled = 1'b1;
+    traffic = 1'b1;
+    idle(10);
+    for (int a = 0; a < 16'h1000; a++) begin
+      if (!is_mapped(16'(a))) begin
+        data = 8'($urandom);
+        bus_write(16'(a), data);
+        read_expect(16'(a), 8'h00);
+      end
+    end
+    for (int round = 0; round < 200; round++) begin
+      data = 8'($urandom);
+      bus_write(16'($urandom_range(16'h1000, 16'hFFFF)), data);
+      read_expect(16'($urandom_range(16'h1000, 16'hFFFF)), 8'h00);
+    end
+    traffic = 1'b0;
+    foreach (mapped_addresses[i]) bus_read(mapped_addresses[i]);
+  endtask
+
+  task automatic test_config();
+    // Limits on the default settings are valid
+    idle(2);
+    read_expect(RegConfigError, 8'h00);
+
+    // Cap below the headroom
+    write_bytes(RegCap + 16'd2, 64'(Headroom - 1), 2);
+    read_expect(RegConfigError, 8'h01);
+    write_bytes(RegCap + 16'd2, 64'(Headroom), 2);
+    read_expect(RegConfigError, 8'h00);
+
+    // Disabled modules are not checked
+    write_bytes(RegCap, 64'(0), 2);
+    bus_write(RegEnable, 8'h06);
+    step();
+    read_expect(RegConfigError, 8'h00);
+    bus_write(RegEnable, 8'h07);
+    step();
+    read_expect(RegConfigError, 8'h01);
+    write_bytes(RegCap, 64'(96), 2);
+
+    // Reservations 128/128/128 leave no headroom
+    for (int m = 0; m < 3; m++) write_bytes(RegReservation + 16'(2 * m), 64'd128, 2);
+    read_expect(RegConfigError, 8'h02);
+    bus_read(RegStatus);
+    for (int m = 0; m < 3; m++) write_bytes(RegReservation + 16'(2 * m), 64'd64, 2);
+    read_expect(RegConfigError, 8'h00);
+
+    // Lane counts
+    bus_write(RegOutLanes, 8'd0);
+    step();
+    read_expect(RegConfigError, 8'h0A);
+    bus_write(RegOutLanes, 8'd3);
+    step();
+    read_expect(RegConfigError, 8'h02);
+    bus_write(RegOutLanes, 8'd13);
+    step();
+    bus_read(RegConfigError);
+    bus_write(RegOutLanes, 8'd4);
+    step();
+    for (int m = 0; m < 3; m++) write_bytes(RegReservation + 16'(2 * m), 64'd0, 2);
+    read_expect(RegConfigError, 8'h00);
+    bus_write(RegOutLanes, 8'd12);
+    step();
+    for (int m = 0; m < 3; m++) write_bytes(RegReservation + 16'(2 * m), 64'd64, 2);
+
+    // Best choice parameters
+    bus_write(RegBcCount, 8'd0);
+    step();
+    read_expect(RegConfigError, 8'h10);
+    bus_write(RegBcCount, 8'd17);
+    step();
+    read_expect(RegConfigError, 8'h10);
+    bus_write(RegBcCount, 8'd1);
+    step();
+    read_expect(RegConfigError, 8'h00);
+    bus_write(RegRptPeriod, 8'd0);
+    step();
+    read_expect(RegConfigError, 8'h20);
+    bus_write(RegRptPeriod, 8'd255);
+    step();
+    read_expect(RegConfigError, 8'h00);
+
+    // Modes not built in the minimal build fall back to threshold
+    for (int value = 0; value < 64; value++) begin
+      bus_write(RegMode, 8'(value));
+      step();
+      bus_read(RegConfigError);
+      expect_value("mode error, default", 64'(read_data[0]), 64'h00);
+      expect_value("mode error, minimal", 64'(read_data[1]), (value == 0) ? 64'h00 : 64'h04);
+      for (int m = 0; m < 3; m++) begin
+        expect_value("mode, default", 64'(ctrl[0].mode[m]), 64'((value >> (2 * m)) & 3));
+        expect_value("mode, minimal", 64'(ctrl[1].mode[m]), 64'(MODE_THRESHOLD));
+      end
+      bus_read(RegStatus);
+    end
+    bus_write(RegMode, 8'h00);
+    step();
+    idle(2);
+  endtask
+
+  // FORCED UPSETS
+  // A copy is forced with one bit inverted and released at once, so it keeps
+  // the wrong value until the next refresh. Path pattern:
+  // <regfile>.<register>.g_copy[k].u_copy.stored
+  logic [63:0] forced_value[4];
+
+  task automatic upset_gain_copy(int copy_index, int bit_index);
+    case (copy_index)
+      0: begin
+        forced_value[0] = 64'(dut.g_cell[17].u_gain.g_copy[0].u_copy.stored) ^ (64'd1 << bit_index);
+        force dut.g_cell[17].u_gain.g_copy[0].u_copy.stored = forced_value[0][GainW-1:0];
+      end
+      1: begin
+        forced_value[0] = 64'(dut.g_cell[17].u_gain.g_copy[1].u_copy.stored) ^ (64'd1 << bit_index);
+        force dut.g_cell[17].u_gain.g_copy[1].u_copy.stored = forced_value[0][GainW-1:0];
+      end
+      default: begin
+        forced_value[0] = 64'(dut.g_cell[17].u_gain.g_copy[2].u_copy.stored) ^ (64'd1 << bit_index);
+        force dut.g_cell[17].u_gain.g_copy[2].u_copy.stored = forced_value[0][GainW-1:0];
+      end
+    endcase
+    forced_value[1] = 64'(dut_minimal.g_cell[17].u_gain.g_copy[2].u_copy.stored)
+        ^ (64'd1 << ((bit_index + 1) % GainW));
+    force dut_minimal.g_cell[17].u_gain.g_copy[2].u_copy.stored = forced_value[1][GainW-1:0];
+    #1;
+    release dut.g_cell[17].u_gain.g_copy[0].u_copy.stored;
+    release dut.g_cell[17].u_gain.g_copy[1].u_copy.stored;
+    release dut.g_cell[17].u_gain.g_copy[2].u_copy.stored;
+    release dut_minimal.g_cell[17].u_gain.g_copy[2].u_copy.stored;
+  endtask
+
+  task automatic upset_two_registers();
+    forced_value[0] = 64'(dut.u_enable_active.g_copy[0].u_copy.stored) ^ 64'h2;
+    forced_value[1] = 64'(dut.g_cell[100].u_threshold.g_copy[2].u_copy.stored) ^ (64'd1 << 21);
+    forced_value[2] = 64'(dut_minimal.g_module[2].u_mask.g_copy[1].u_copy.stored) ^ (64'd1 << 40);
+    forced_value[3] = 64'(dut_minimal.u_rpt_period.g_copy[0].u_copy.stored) ^ 64'h80;
+    force dut.u_enable_active.g_copy[0].u_copy.stored = forced_value[0][MaxModules-1:0];
+    force dut.g_cell[100].u_threshold.g_copy[2].u_copy.stored = forced_value[1][ThrW-1:0];
+    force dut_minimal.g_module[2].u_mask.g_copy[1].u_copy.stored = forced_value[2][MaxCells-1:0];
+    force dut_minimal.u_rpt_period.g_copy[0].u_copy.stored = forced_value[3][7:0];
+    #1;
+    release dut.u_enable_active.g_copy[0].u_copy.stored;
+    release dut.g_cell[100].u_threshold.g_copy[2].u_copy.stored;
+    release dut_minimal.g_module[2].u_mask.g_copy[1].u_copy.stored;
+    release dut_minimal.u_rpt_period.g_copy[0].u_copy.stored;
+  endtask
+
+  task automatic test_upset();
+    logic [11:0] gain_before;
+    tick_enabled = 1'b1;
+    traffic = 1'b1;
+    write_bytes(RegGain + 16'd34, 64'h5A3, 2);
+    idle(6);
+    for (int round = 0; round < 6; round++) begin
+      gain_before  = gain[0][17];
+
+      // One copy of one bit in each build
+      upset_marker = 1;
+      upset_gain_copy(round % 3, round);
+      expect_value("forced copy differs", 64'(dut.g_cell[17].u_gain.upset), 64'd1);
+      expect_value("voted gain during the upset", 64'(gain[0][17]), 64'(gain_before));
+      step();
+      expect_value("copy repaired", 64'(dut.g_cell[17].u_gain.upset), 64'd0);
+      expect_value("copy repaired, minimal", 64'(dut_minimal.g_cell[17].u_gain.upset), 64'd0);
+      expect_value("voted gain after the upset", 64'(gain[0][17]), 64'(gain_before));
+      idle(5);
+      bus_read(RegUpsets);
+      expect_value("upset count", 64'(read_data[0]), 64'(round + 1));
+      bus_read(RegUpsets + 16'd1);
+      idle($urandom_range(1, 20));
+    end
+
+    // Two registers upset in one cycle count two
+    upset_marker = 2;
+    upset_two_registers();
+    expect_value("enable during the upset", 64'(ctrl[0].enable), 64'h7);
+    step();
+    idle(5);
+    bus_read(RegUpsets);
+    expect_value("upset count after a double upset", 64'(read_data[0]), 64'd8);
+    bus_read(RegUpsets + 16'd1);
+    idle(20);
+    foreach (mapped_addresses[i]) if (mapped_addresses[i] < 16'h0100) bus_read(mapped_addresses[i]);
+  endtask
+
+  task automatic test_random(int requests);
+    logic [15:0] address;
+    int last_cell_commit;
+    int gap;
+    tick_enabled = 1'b1;
+    traffic = 1'b1;
+    last_cell_commit = -10;
+    for (int request = 0; request < requests; request++) begin
+      case ($urandom_range(
+          0, 9
+      ))
+        0: address = 16'($urandom_range(0, 16'h0FFF));
+        1: address = 16'($urandom);
+        default: address = mapped_addresses[$urandom_range(0, mapped_addresses.size()-1)];
+      endcase
+      gap = $urandom_range(0, 2);
+      if ((address inside {[16'h0100 : 16'h021F], [16'h0400 : 16'h063F]})
+          && (request - last_cell_commit < 3)) begin
+        gap = 2;
+      end
+      idle(gap);
+      if ($urandom_range(0, 1) == 0) begin
+        if (address inside {[16'h0100 : 16'h021F], [16'h0400 : 16'h063F]}) begin
+          last_cell_commit = request;
+        end
+        reg_req = '{valid: 1'b1, write: 1'b1, addr: address, wdata: 8'($urandom)};
+      end else begin
+        reg_req = '{valid: 1'b1, write: 1'b0, addr: address, wdata: '0};
+      end
+      buffer_apply = ($urandom_range(0, 30) == 0);
+      if ($urandom_range(0, 60) == 0) request_link_reset = 1'b1;
+      if ($urandom_range(0, 200) == 0) request_counter_reset = 1'b1;
+      if ($urandom_range(0, 200) == 0) tick_enabled = 1'b0;
+      if ($urandom_range(0, 20) == 0) tick_enabled = 1'b1;
+      step();
+    end
+    idle(4);
+  endtask
+
+  task automatic test_midreset();
+    for (int round = 0; round < 4; round++) begin
+      test_random(1500);
+
+      // Asynchronous assertion away from the clock edge
+      #3;
+      rst_n = 1'b0;
+      tick_enabled = 1'b0;
+      tick = '0;
+      idle($urandom_range(1, 4));
+      rst_n = 1'b1;
+
+      // Access in the first cycle after reset
+      read_expect(RegStatus, 8'h00);
+      read_expect(RegEnable, 8'h07);
+      foreach (mapped_addresses[i]) begin
+        if ((mapped_addresses[i] < 16'h0100) || (mapped_addresses[i] >= 16'h0800)) begin
+          bus_read(mapped_addresses[i]);
+        end
+      end
+    end
+  endtask
+
+  // MAIN
+  string test_name;
+  int    requests;
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("REQUESTS=%d", requests)) requests = 20000;
+    build_address_list();
+    rst_n = 1'b0;
+    reg_req = '0;
+    buffer_apply = 1'b0;
+    upset_marker = 0;
+    tick = '0;
+    timing_status = '0;
+    align_status = '0;
+    alloc_status = '0;
+    fmt_status = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    checks_enabled = 1'b1;
+
+    case (test_name)
+      "reset": test_reset();
+      "control": test_control();
+      "cells": test_cells();
+      "status": test_status();
+      "unmapped": test_unmapped();
+      "config": test_config();
+      "upset": test_upset();
+      "random": test_random(requests);
+      "midreset": test_midreset();
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+    idle(4);
+
+    if (model_checks + directed_checks == 0) $fatal(1, "no checks made");
+    if (model_errors + directed_errors != 0) begin
+      $fatal(1, "TEST FAILED: %s errors=%0d", test_name, model_errors + directed_errors);
+    end
+    $display("TEST PASSED: %s checks=%0d", test_name, model_checks + directed_checks);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,155 @@
+#ifndef GDK_CONC_REGS_H
+#define GDK_CONC_REGS_H
+
+/* SIZES */
+#define GDK_MODULES             3u
+#define GDK_CELLS_PER_MODULE    48u
+#define GDK_CELLS               144u
+#define GDK_LANES               36u
+#define GDK_CELL(module, cell)  (GDK_CELLS_PER_MODULE * (module) + (cell))
+
+/* IDENTIFICATION */
+#define GDK_REG_CHIP_ID         0x0000u
+#define GDK_REG_REVISION        0x0001u
+#define GDK_REG_BUILD           0x0002u
+
+#define GDK_CHIP_ID_VALUE       0x47u
+#define GDK_REVISION_VALUE      0x01u
+
+#define GDK_BUILD_BEST_CHOICE_SHIFT  0u
+#define GDK_BUILD_BEST_CHOICE_MASK   0x01u
+#define GDK_BUILD_SUPER_CELL_SHIFT   1u
+#define GDK_BUILD_SUPER_CELL_MASK    0x02u
+#define GDK_BUILD_REPEATER_SHIFT     2u
+#define GDK_BUILD_REPEATER_MASK      0x04u
+
+/* CONTROL */
+#define GDK_REG_ENABLE          0x0010u
+#define GDK_REG_OUT_LANES       0x0011u
+#define GDK_REG_REF_LATENCY     0x0012u
+#define GDK_REG_LOCK_GOOD       0x0013u
+#define GDK_REG_LOCK_BAD        0x0014u
+#define GDK_REG_MODE            0x0015u
+#define GDK_REG_BC_COUNT        0x0016u
+#define GDK_REG_RPT_PERIOD      0x0017u
+
+#define GDK_ENABLE_MASK         0x07u
+#define GDK_ENABLE_MODULE(module)  (1u << (module))
+#define GDK_OUT_LANES_MASK      0x0Fu
+#define GDK_REF_LATENCY_MASK    0x0Fu
+#define GDK_LOCK_GOOD_MASK      0x0Fu
+#define GDK_LOCK_BAD_MASK       0x0Fu
+#define GDK_BC_COUNT_MASK       0x1Fu
+#define GDK_RPT_PERIOD_MASK     0xFFu
+
+#define GDK_MODE_SHIFT(module)  (2u * (module))
+#define GDK_MODE_MASK(module)   (0x3u << GDK_MODE_SHIFT(module))
+#define GDK_MODE_THRESHOLD      0u
+#define GDK_MODE_BEST_CHOICE    1u
+#define GDK_MODE_SUPER_CELL     2u
+#define GDK_MODE_REPEATER       3u
+
+/* BUFFER LIMITS */
+#define GDK_REG_RESERVATION(module)  (0x0020u + 2u * (module))
+#define GDK_REG_CAP(module)          (0x0028u + 2u * (module))
+#define GDK_RESERVATION_BYTES   2u
+#define GDK_RESERVATION_MASK    0x01FFu
+#define GDK_CAP_BYTES           2u
+#define GDK_CAP_MASK            0x01FFu
+
+/* CELL SETTINGS */
+#define GDK_REG_MASK(module)    (0x0030u + 8u * (module))
+#define GDK_MASK_BYTES          6u
+#define GDK_MASK_CELL(cell)     (1ull << (cell))
+
+#define GDK_REG_GAIN(cell)      (0x0100u + 2u * (cell))
+#define GDK_GAIN_BYTES          2u
+#define GDK_GAIN_MASK           0x0FFFu
+#define GDK_GAIN_UNITY          0x0800u
+
+#define GDK_REG_THRESHOLD(cell) (0x0400u + 4u * (cell))
+#define GDK_THRESHOLD_BYTES     4u
+#define GDK_THRESHOLD_MASK      0x003FFFFFu
+
+/* STATUS */
+#define GDK_REG_STATUS          0x0800u
+#define GDK_STATUS_CONFIG_ERROR_SHIFT  0u
+#define GDK_STATUS_CONFIG_ERROR_MASK   0x01u
+#define GDK_STATUS_OVERFLOW_SHIFT      1u
+#define GDK_STATUS_OVERFLOW_MASK       0x02u
+#define GDK_STATUS_LOCKED_SHIFT        2u
+#define GDK_STATUS_LOCKED_MASK         0x04u
+#define GDK_STATUS_LOCK_LOST_SHIFT     3u
+#define GDK_STATUS_LOCK_LOST_MASK      0x08u
+#define GDK_STATUS_FC_ERROR_SHIFT      4u
+#define GDK_STATUS_FC_ERROR_MASK       0x10u
+#define GDK_STATUS_STICKY_MASK         0x1Au
+
+#define GDK_REG_CONFIG_ERROR    0x0801u
+#define GDK_CONFIG_ERROR_CAP_UNDER_SHIFT         0u
+#define GDK_CONFIG_ERROR_CAP_UNDER_MASK          0x01u
+#define GDK_CONFIG_ERROR_RESERVATION_OVER_SHIFT  1u
+#define GDK_CONFIG_ERROR_RESERVATION_OVER_MASK   0x02u
+#define GDK_CONFIG_ERROR_MODE_NOT_BUILT_SHIFT    2u
+#define GDK_CONFIG_ERROR_MODE_NOT_BUILT_MASK     0x04u
+#define GDK_CONFIG_ERROR_LANE_RANGE_SHIFT        3u
+#define GDK_CONFIG_ERROR_LANE_RANGE_MASK         0x08u
+#define GDK_CONFIG_ERROR_N_RANGE_SHIFT           4u
+#define GDK_CONFIG_ERROR_N_RANGE_MASK            0x10u
+#define GDK_CONFIG_ERROR_K_RANGE_SHIFT           5u
+#define GDK_CONFIG_ERROR_K_RANGE_MASK            0x20u
+
+#define GDK_REG_UPSETS          0x0802u
+#define GDK_UPSETS_BYTES        2u
+
+#define GDK_REG_LANE_LOCK       0x0808u
+#define GDK_LANE_LOCK_BYTES     5u
+#define GDK_LANE_LOCK_LANE(lane)  (1ull << (lane))
+
+/* CROSSING COUNTERS */
+#define GDK_REG_XID             0x0810u
+#define GDK_XID_MASK            0x1Fu
+#define GDK_REG_BUNCH           0x0812u
+#define GDK_BUNCH_BYTES         2u
+#define GDK_BUNCH_MASK          0x0FFFu
+#define GDK_REG_ORBIT           0x0814u
+#define GDK_ORBIT_BYTES         4u
+
+/* ERROR COUNTERS */
+#define GDK_REG_FC_ERRORS       0x0818u
+#define GDK_REG_PHASE_ERRORS    0x081Au
+#define GDK_REG_XID_MISMATCH    0x081Cu
+#define GDK_ERROR_COUNTER_BYTES 2u
+
+/* MODULE COUNTERS */
+#define GDK_REG_MODULE_COUNTERS(module)  (0x0840u + 0x20u * (module))
+#define GDK_MODCNT_PACKETS      0x00u
+#define GDK_MODCNT_TRUNCATIONS  0x04u
+#define GDK_MODCNT_DROPS        0x08u
+#define GDK_MODCNT_DISCARDS     0x0Au
+#define GDK_MODCNT_LOCK_LOSS    0x0Cu
+#define GDK_MODCNT_RELOCK       0x0Eu
+#define GDK_MODCNT_PACKETS_BYTES      4u
+#define GDK_MODCNT_TRUNCATIONS_BYTES  4u
+#define GDK_MODCNT_SHORT_BYTES        2u
+
+#define GDK_REG_PACKETS(module)      (GDK_REG_MODULE_COUNTERS(module) + GDK_MODCNT_PACKETS)
+#define GDK_REG_TRUNCATIONS(module)  (GDK_REG_MODULE_COUNTERS(module) + GDK_MODCNT_TRUNCATIONS)
+#define GDK_REG_DROPS(module)        (GDK_REG_MODULE_COUNTERS(module) + GDK_MODCNT_DROPS)
+#define GDK_REG_DISCARDS(module)     (GDK_REG_MODULE_COUNTERS(module) + GDK_MODCNT_DISCARDS)
+#define GDK_REG_LOCK_LOSS(module)    (GDK_REG_MODULE_COUNTERS(module) + GDK_MODCNT_LOCK_LOSS)
+#define GDK_REG_RELOCK(module)       (GDK_REG_MODULE_COUNTERS(module) + GDK_MODCNT_RELOCK)
+
+/* SNAPSHOT */
+#define GDK_REG_SNAP_WORD(lane) (0x0900u + 4u * (lane))
+#define GDK_SNAP_WORD_BYTES     4u
+#define GDK_REG_SNAP_BUNCH      0x0990u
+#define GDK_REG_SNAP_ORBIT      0x0994u
+#define GDK_REG_SNAP_XID        0x0998u
+
+#define GDK_LANE_HEADER_SHIFT   28u
+#define GDK_LANE_HEADER_MASK    0xF0000000u
+#define GDK_LANE_SLOT_SHIFT(slot)  (21u - 7u * (slot))
+#define GDK_LANE_SLOT_MASK(slot)   (0x7Fu << GDK_LANE_SLOT_SHIFT(slot))
+
+#endif
