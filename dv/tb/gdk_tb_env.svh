@@ -1,0 +1,248 @@
+class gdk_tb_env;
+
+  virtual gdk_conc_if vif;
+  virtual gdk_upset_if upset_vif;
+  gdk_i2c_bfm i2c;
+  gdk_tb_registers registers;
+  gdk_tb_config chip;  // register values the chip holds
+  gdk_tb_generator generator;
+  gdk_tb_stimulus stimulus;
+  gdk_tb_collector collector;
+  gdk_tb_scoreboard scoreboard;
+  int unsigned checks;
+  int unsigned errors;
+  int unsigned lock_crossings = 24;  // link reset to the first exact crossing
+  bit overflow_allowed;
+  bit lanes_clean = 1'b1;  // no lane event after the start of the comparison
+  bit status_checked = 1'b1;
+  int unsigned status_seen;
+
+  function new(virtual gdk_conc_if vif, virtual gdk_i2c_if i2c_vif, virtual gdk_upset_if upset_vif);
+    this.vif = vif;
+    this.upset_vif = upset_vif;
+    i2c = new(i2c_vif);
+
+    // Bulk configuration runs the bus faster than any standard rate, still inside the pin timing
+    // of the target, to keep runs short.
+    i2c.low_cycles = 16;
+    i2c.high_cycles = 8;
+    i2c.setup_cycles = 4;
+    i2c.valid_cycles = 12;
+    registers = new(i2c, vif.i2c_addr);
+    chip = new();
+    generator = new();
+    stimulus = new(vif, generator);
+    collector = new(vif);
+    scoreboard = new(collector, chip);
+    generator.learn(chip);
+  endfunction
+
+  function void check(bit condition, string text);
+    checks++;
+    if (!condition) begin
+      errors++;
+      $error("%s", text);
+    end
+  endfunction
+
+  // CLOCK LOOP
+  task run();
+    forever begin
+      @(posedge vif.clk);
+      collector.sample(stimulus.cycle);
+      if (collector.switch_rows.size() > 0)
+        scoreboard.switch_row(collector.switch_rows.pop_front());
+      while (status_seen < collector.status.size()) begin
+        check_status(collector.status[status_seen]);
+        status_seen++;
+      end
+      stimulus.step();
+      while (stimulus.generated.size() > 0) scoreboard.add(stimulus.generated.pop_front());
+      scoreboard.poll();
+    end
+  endtask
+
+  // Status row checks
+  function void check_status(gdk_tb_status entry);
+    if (!status_checked || !scoreboard.synced || scoreboard.resync) return;
+    check(entry.config_error == chip.config_error(), $sformatf(
+          "row %0d: config error %0b, expected %0b for the staged %s",
+          entry.row,
+          entry.config_error,
+          chip.config_error(),
+          chip.describe()
+          ));
+    check(
+        entry.lanes == 4'(scoreboard.active.lanes_used()) || entry.lanes == 4'(scoreboard.active.out_lanes),
+        $sformatf(
+        "row %0d: status lane count %0d, expected %0d",
+        entry.row,
+        entry.lanes,
+        scoreboard.active.lanes_used()
+        ));
+    if (!overflow_allowed)
+      check(!entry.overflow, $sformatf("row %0d: overflow status set", entry.row));
+    if (lanes_clean)
+      check(!entry.unlocked, $sformatf("row %0d: a lane is reported unlocked", entry.row));
+  endfunction
+
+  task cycles(int unsigned count);
+    repeat (count) @(posedge vif.clk);
+  endtask
+
+  task crossings(int unsigned count);
+    int unsigned target = stimulus.crossing + count;
+    while (stimulus.crossing < target) @(posedge vif.clk);
+  endtask
+
+  // CHIP RESET
+  task chip_reset(int unsigned low_cycles = 4, int unsigned settle_cycles = 4);
+    vif.rst_n <= 1'b0;
+    stimulus.reset();
+    collector.reset();
+    scoreboard.disarm();
+    status_seen = 0;
+    cycles(low_cycles);
+    vif.rst_n <= 1'b1;
+    cycles(settle_cycles);
+  endtask
+
+  // Nothing answers on I2C and no row leaves while the reset is held.
+  task chip_reset_quiet_ports();
+    vif.rst_n <= 1'b0;
+    stimulus.reset();
+    collector.reset();
+    scoreboard.disarm();
+    status_seen = 0;
+    collector.rows_in_reset = 0;
+    i2c.check_ack = 1'b0;
+    registers.read(gdk_pkg::RegChipId, 1, registers.last_value);
+    check(!i2c.last_acked, "the I2C target acknowledged while the chip was in reset");
+    check(collector.rows_in_reset == 0, $sformatf("%0d rows sent in reset", collector.rows_in_reset
+          ));
+    i2c.check_ack = 1'b1;
+    vif.rst_n <= 1'b1;
+    cycles(2);
+  endtask
+
+  // REGISTER ACCESS
+  task configure(gdk_tb_config settings);
+    status_checked = 1'b0;
+    registers.write_staged(settings);
+    registers.write_link(settings);
+    registers.write_masks(settings);
+    registers.write_modes(settings);
+    registers.write_cells(settings, chip);
+    chip = settings.copy();
+    status_checked = 1'b1;
+  endtask
+
+  // The configuration error follows the staged settings, and is not checked while they are written.
+  task stage(gdk_tb_config settings);
+    status_checked = 1'b0;
+    registers.write_staged(settings);
+    chip.enable = settings.enable;
+    chip.out_lanes = settings.out_lanes;
+    chip.reservation = settings.reservation;
+    chip.cap = settings.cap;
+    cycles(16);
+    status_checked = 1'b1;
+  endtask
+
+  task set_modes(gdk_tb_config settings);
+    status_checked = 1'b0;
+    registers.write_modes(settings);
+    chip.mode = settings.mode;
+    chip.bc_count = settings.bc_count;
+    chip.rpt_period = settings.rpt_period;
+    cycles(16);
+    status_checked = 1'b1;
+  endtask
+
+  task apply_staged();
+    stimulus.send(4'h4);
+    scoreboard.expect_discard(stimulus.crossing, chip);
+    crossings(2);
+  endtask
+
+  // Forced upset
+  task upset(int unsigned target, int unsigned copy_index, int unsigned bit_index);
+    int unsigned previous = upset_vif.done;
+    upset_vif.target = target;
+    upset_vif.copy_index = copy_index;
+    upset_vif.bit_index = bit_index;
+    upset_vif.request = 1'b1;
+    while (upset_vif.done == previous) @(posedge vif.clk);
+    upset_vif.request = 1'b0;
+  endtask
+
+  // Traffic start
+  task start_traffic();
+    generator.learn(chip);
+    scoreboard.settings = chip.copy();
+    scoreboard.previous = chip.copy();
+    scoreboard.active = chip.copy();
+    stimulus.running = 1'b1;
+    crossings(2);
+    stimulus.send(4'h1);
+    crossings(2);
+    stimulus.send(4'h4);
+    crossings(2);
+    stimulus.send(4'h3);
+    crossings(2);
+    sync(lock_crossings);
+  endtask
+
+  // Quiet crossings first, so the first rows show the pipeline with an empty buffer
+  task sync(int unsigned wait_crossings);
+    gdk_tb_profile_e saved[3] = generator.profile;
+    generator.set_profile(PROFILE_QUIET);
+    crossings(wait_crossings);
+    scoreboard.start(stimulus.crossing + 1, stimulus.cycle);
+    crossings(20);
+    generator.profile = saved;
+  endtask
+
+  // A gain or threshold written under traffic applies from some crossing inside the window.
+  function void content_changed(int unsigned from, int unsigned margin = 12);
+    scoreboard.change(chip, (from > margin) ? from - margin : 0, stimulus.crossing + margin);
+    generator.learn(chip);
+  endfunction
+
+  // END OF TEST
+  task drain(int unsigned quiet_crossings = 80);
+    generator.set_profile(PROFILE_QUIET);
+    crossings(quiet_crossings);
+    scoreboard.finish(quiet_crossings - 8);
+  endtask
+
+  function int unsigned total_checks();
+    return checks + collector.checks + scoreboard.checks;
+  endfunction
+
+  function int unsigned total_errors();
+    return errors + collector.errors + scoreboard.errors;
+  endfunction
+
+  function void report(string name);
+    gdk_tb_cover::report();
+    $display(
+        "rows=%0d status=%0d data slots=%0d idle slots=%0d before sync=%0d matched=%0d loose=%0d",
+        collector.row, collector.status.size(), collector.data_slots, collector.idle_slots,
+        scoreboard.presync, scoreboard.matched, scoreboard.loose_packets);
+    $display("first row offset r(n) - n = %0d, packets discarded by buffer resets %0d/%0d/%0d",
+             scoreboard.row_offset, scoreboard.discarded[0], scoreboard.discarded[1],
+             scoreboard.discarded[2]);
+    $display("decisions checked=%0d dropped=%0d/%0d/%0d", scoreboard.decisions,
+             scoreboard.drops_seen[0], scoreboard.drops_seen[1], scoreboard.drops_seen[2]);
+    $display("full=%0d/%0d/%0d truncated=%0d/%0d/%0d latency=%0d..%0d cycles",
+             scoreboard.full_packets[0], scoreboard.full_packets[1], scoreboard.full_packets[2],
+             scoreboard.truncated_packets[0], scoreboard.truncated_packets[1],
+             scoreboard.truncated_packets[2], scoreboard.latency_min, scoreboard.latency_max);
+    if (total_errors() != 0 || total_checks() == 0) begin
+      $fatal(1, "TEST FAILED: %s errors=%0d checks=%0d", name, total_errors(), total_checks());
+    end
+    $display("TEST PASSED: %s checks=%0d", name, total_checks());
+  endfunction
+
+endclass

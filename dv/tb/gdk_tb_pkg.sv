@@ -1,0 +1,17 @@
+package gdk_tb_pkg;
+  import gdk_i2c_bfm_pkg::*;
+
+  `include "gdk_tb_cover.svh"
+  `include "gdk_tb_format.svh"
+  `include "gdk_tb_config.svh"
+  `include "gdk_tb_packet.svh"
+  `include "gdk_tb_crossing.svh"
+  `include "gdk_tb_stimulus.svh"
+  `include "gdk_tb_collector.svh"
+  `include "gdk_tb_model.svh"
+  `include "gdk_tb_scoreboard.svh"
+  `include "gdk_tb_registers.svh"
+  `include "gdk_tb_env.svh"
+  `include "gdk_tb_tests.svh"
+
+endpackage

@@ -1,0 +1,162 @@
+module tb_top;
+  import gdk_pkg::*;
+  import gdk_tb_pkg::*;
+
+  localparam int unsigned HalfPeriod = 6;
+  localparam longint unsigned WatchdogCycles = 4_000_000;
+
+  logic clk = 1'b0;
+
+  always #(HalfPeriod) clk = ~clk;
+
+  gdk_conc_if conc_if (.clk(clk));
+  gdk_i2c_if i2c_if (.clk(clk));
+  gdk_upset_if upset_if ();
+
+  // DEVICE UNDER TEST
+  gdk_conc #(
+      .CFG(GDK_CFG_BUILD)
+  ) dut (
+      .clk(clk),
+      .rst_n(conc_if.rst_n),
+      .i2c_addr(conc_if.i2c_addr),
+      .i2c_scl(i2c_if.scl),
+      .i2c_sda(i2c_if.sda),
+      .i2c_sda_low(i2c_if.target_sda_low),
+      .fc_word(conc_if.fc_word),
+      .fc_strobe(conc_if.fc_strobe),
+      .lane_word(conc_if.lane_word),
+      .lane_valid(conc_if.lane_valid),
+      .out_word(conc_if.out_word),
+      .out_strobe(conc_if.out_strobe)
+  );
+
+  // WATCHDOG
+  longint unsigned cycle_count = 0;
+
+  always @(posedge clk) begin
+    cycle_count <= cycle_count + 1;
+    if (cycle_count > WatchdogCycles) $fatal(1, "watchdog: no end after %0d cycles", cycle_count);
+  end
+
+  // FORCED UPSETS
+  // One copy flop takes an inverted bit between two clock edges, and the vote must repair it at
+  // the next edge. Each target names a triplicated register of the register file.
+  logic [MaxCells-1:0] forced_value;
+
+  always @(posedge upset_if.request) begin
+    @(negedge clk);
+    case (upset_if.target)
+      0: upset_gain(upset_if.copy_index, upset_if.bit_index);
+      1: upset_threshold(upset_if.copy_index, upset_if.bit_index);
+      2: upset_enable(upset_if.copy_index, upset_if.bit_index);
+      default: upset_mask(upset_if.copy_index, upset_if.bit_index);
+    endcase
+    upset_if.done = upset_if.done + 1;
+  end
+
+  task upset_gain(int unsigned copy_index, int unsigned bit_index);
+    case (copy_index)
+      0: begin
+        forced_value = MaxCells'(dut.u_regfile.g_cell[17].u_gain.g_copy[0].u_copy.stored) ^ (MaxCells'(1) << bit_index);
+        force dut.u_regfile.g_cell[17].u_gain.g_copy[0].u_copy.stored = forced_value[GainW-1:0];
+        #1 release dut.u_regfile.g_cell[17].u_gain.g_copy[0].u_copy.stored;
+      end
+      1: begin
+        forced_value = MaxCells'(dut.u_regfile.g_cell[17].u_gain.g_copy[1].u_copy.stored) ^ (MaxCells'(1) << bit_index);
+        force dut.u_regfile.g_cell[17].u_gain.g_copy[1].u_copy.stored = forced_value[GainW-1:0];
+        #1 release dut.u_regfile.g_cell[17].u_gain.g_copy[1].u_copy.stored;
+      end
+      default: begin
+        forced_value = MaxCells'(dut.u_regfile.g_cell[17].u_gain.g_copy[2].u_copy.stored) ^ (MaxCells'(1) << bit_index);
+        force dut.u_regfile.g_cell[17].u_gain.g_copy[2].u_copy.stored = forced_value[GainW-1:0];
+        #1 release dut.u_regfile.g_cell[17].u_gain.g_copy[2].u_copy.stored;
+      end
+    endcase
+  endtask
+
+  task upset_threshold(int unsigned copy_index, int unsigned bit_index);
+    case (copy_index)
+      0: begin
+        forced_value = MaxCells'(dut.u_regfile.g_cell[100].u_threshold.g_copy[0].u_copy.stored) ^ (MaxCells'(1) << bit_index);
+        force dut.u_regfile.g_cell[100].u_threshold.g_copy[0].u_copy.stored = forced_value[ThrW-1:0];
+        #1 release dut.u_regfile.g_cell[100].u_threshold.g_copy[0].u_copy.stored;
+      end
+      1: begin
+        forced_value = MaxCells'(dut.u_regfile.g_cell[100].u_threshold.g_copy[1].u_copy.stored) ^ (MaxCells'(1) << bit_index);
+        force dut.u_regfile.g_cell[100].u_threshold.g_copy[1].u_copy.stored = forced_value[ThrW-1:0];
+        #1 release dut.u_regfile.g_cell[100].u_threshold.g_copy[1].u_copy.stored;
+      end
+      default: begin
+        forced_value = MaxCells'(dut.u_regfile.g_cell[100].u_threshold.g_copy[2].u_copy.stored) ^ (MaxCells'(1) << bit_index);
+        force dut.u_regfile.g_cell[100].u_threshold.g_copy[2].u_copy.stored = forced_value[ThrW-1:0];
+        #1 release dut.u_regfile.g_cell[100].u_threshold.g_copy[2].u_copy.stored;
+      end
+    endcase
+  endtask
+
+  task upset_enable(int unsigned copy_index, int unsigned bit_index);
+    case (copy_index)
+      0: begin
+        forced_value = MaxCells'(dut.u_regfile.u_enable_active.g_copy[0].u_copy.stored) ^ (MaxCells'(1) << bit_index);
+        force dut.u_regfile.u_enable_active.g_copy[0].u_copy.stored = forced_value[MaxModules-1:0];
+        #1 release dut.u_regfile.u_enable_active.g_copy[0].u_copy.stored;
+      end
+      1: begin
+        forced_value = MaxCells'(dut.u_regfile.u_enable_active.g_copy[1].u_copy.stored) ^ (MaxCells'(1) << bit_index);
+        force dut.u_regfile.u_enable_active.g_copy[1].u_copy.stored = forced_value[MaxModules-1:0];
+        #1 release dut.u_regfile.u_enable_active.g_copy[1].u_copy.stored;
+      end
+      default: begin
+        forced_value = MaxCells'(dut.u_regfile.u_enable_active.g_copy[2].u_copy.stored) ^ (MaxCells'(1) << bit_index);
+        force dut.u_regfile.u_enable_active.g_copy[2].u_copy.stored = forced_value[MaxModules-1:0];
+        #1 release dut.u_regfile.u_enable_active.g_copy[2].u_copy.stored;
+      end
+    endcase
+  endtask
+
+  task upset_mask(int unsigned copy_index, int unsigned bit_index);
+    case (copy_index)
+      0: begin
+        forced_value = MaxCells'(dut.u_regfile.g_module[1].u_mask.g_copy[0].u_copy.stored) ^ (MaxCells'(1) << bit_index);
+        force dut.u_regfile.g_module[1].u_mask.g_copy[0].u_copy.stored = forced_value[MaxCells-1:0];
+        #1 release dut.u_regfile.g_module[1].u_mask.g_copy[0].u_copy.stored;
+      end
+      1: begin
+        forced_value = MaxCells'(dut.u_regfile.g_module[1].u_mask.g_copy[1].u_copy.stored) ^ (MaxCells'(1) << bit_index);
+        force dut.u_regfile.g_module[1].u_mask.g_copy[1].u_copy.stored = forced_value[MaxCells-1:0];
+        #1 release dut.u_regfile.g_module[1].u_mask.g_copy[1].u_copy.stored;
+      end
+      default: begin
+        forced_value = MaxCells'(dut.u_regfile.g_module[1].u_mask.g_copy[2].u_copy.stored) ^ (MaxCells'(1) << bit_index);
+        force dut.u_regfile.g_module[1].u_mask.g_copy[2].u_copy.stored = forced_value[MaxCells-1:0];
+        #1 release dut.u_regfile.g_module[1].u_mask.g_copy[2].u_copy.stored;
+      end
+    endcase
+  endtask
+
+  // TEST
+  initial begin
+    gdk_tb_env env;
+    gdk_tb_tests tests;
+    string name;
+
+    if (!$value$plusargs("TEST=%s", name)) name = "profiles";
+    // Reset falls after time zero so that the asynchronous reset acts on a random initial state.
+    conc_if.rst_n = 1'b1;
+    conc_if.i2c_addr = 7'h2A;
+    conc_if.fc_word = 8'h0F;
+    conc_if.fc_strobe = 1'b0;
+    conc_if.lane_word = '0;
+    conc_if.lane_valid = '0;
+    #1 conc_if.rst_n = 1'b0;
+    env   = new(conc_if, i2c_if, upset_if);
+    tests = new(env, name);
+    fork
+      env.run();
+    join_none
+    tests.run();
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,7 @@
+-f rtl/gdk_conc_default.f
++incdir+dv/tb
+dv/tb/gdk_i2c_bfm.sv
+dv/tb/gdk_conc_if.sv
+dv/tb/gdk_upset_if.sv
+dv/tb/gdk_tb_pkg.sv
+dv/top/tb_top.sv
