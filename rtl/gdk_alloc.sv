@@ -121,141 +121,217 @@ module gdk_alloc
 
   // STAGE 1: PER-MODULE TERMS
   // Each module's own terms do not depend on the other decisions of the
-  // crossing, so they are formed a cycle ahead of the grant chain.
+  // crossing, so they are formed a cycle ahead of the grant chain. The pool
+  // use of the other modules is summed apart from the module's own, which
+  // keeps the reservation path from the register file short. The sum is only
+  // read for an enabled module, whose own use it then leaves out exactly.
   val_t [MaxModules-1:0]           pool_now;
   val_t [MaxModules-1:0]           pool_full;
   val_t [MaxModules-1:0]           pool_truncated;
+  val_t [MaxModules-1:0]           pool_others;
+  val_t [MaxModules-1:0]           step_full;
+  val_t [MaxModules-1:0]           step_truncated;
   logic [MaxModules-1:0]           own_full;
   logic [MaxModules-1:0]           own_truncated;
   val_t                            occupancy_total;
-  val_t                            pool_total;
 
-  val_t [MaxModules-1:0]           occupied;
-  val_t [MaxModules-1:0]           reserve;
-  val_t [MaxModules-1:0]           after_full;
-  val_t [MaxModules-1:0]           after_truncated;
+  val_t [MaxModules-1:0]           above_now;  // occupancy over the reservation
+  val_t [MaxModules-1:0]           above_full;
+  val_t [MaxModules-1:0]           above_truncated;
 
   always_comb begin
     occupancy_total = '0;
-    pool_total      = '0;
     for (int m = 0; m < MaxModules; m++) begin
-      occupied[m]        = val_t'(occupancy[m]);
-      reserve[m]         = val_t'(ctrl.reservation[m]);
-      after_full[m]      = occupied[m] + val_t'(alloc_req.words[m]);
-      after_truncated[m] = occupied[m] + val_t'(1);
-      own_full[m]        = after_full[m] <= reserve[m];
-      own_truncated[m]   = after_truncated[m] <= reserve[m];
-      pool_now[m]        = (occupied[m] > reserve[m]) ? occupied[m] - reserve[m] : '0;
-      pool_full[m]       = own_full[m] ? '0 : after_full[m] - reserve[m];
-      pool_truncated[m]  = own_truncated[m] ? '0 : after_truncated[m] - reserve[m];
-      occupancy_total    = occupancy_total + occupied[m];
-      if (m < Modules && ctrl.enable[m]) begin
-        pool_total = pool_total + pool_now[m];
+      above_now[m]       = val_t'(occupancy[m]) - val_t'(ctrl.reservation[m]);
+      above_full[m]      = above_now[m] + val_t'(alloc_req.words[m]);
+      above_truncated[m] = above_now[m] + val_t'(1);
+      own_full[m]        = above_full[m] <= val_t'(0);
+      own_truncated[m]   = above_truncated[m] <= val_t'(0);
+      pool_now[m]        = (above_now[m] > val_t'(0)) ? above_now[m] : '0;
+      pool_full[m]       = own_full[m] ? '0 : above_full[m];
+      pool_truncated[m]  = own_truncated[m] ? '0 : above_truncated[m];
+      step_full[m]       = pool_full[m] - pool_now[m];
+      step_truncated[m]  = pool_truncated[m] - pool_now[m];
+      occupancy_total    = occupancy_total + val_t'(occupancy[m]);
+    end
+
+    for (int m = 0; m < MaxModules; m++) begin
+      pool_others[m] = '0;
+      for (int other = 0; other < Modules; other++) begin
+        if (other != m && ctrl.enable[other]) begin
+          pool_others[m] = pool_others[m] + pool_now[other];
+        end
       end
     end
   end
 
-  logic                            stage_valid;
+  logic stage_valid;
   logic [MaxModules-1:0][LenW-1:0] stage_words;
-  logic [MaxModules-1:0]           stage_own_full;
-  logic [MaxModules-1:0]           stage_own_truncated;
-  val_t [MaxModules-1:0]           stage_pool_full;  // pool use after the full packet
-  val_t [MaxModules-1:0]           stage_pool_truncated;
-  val_t [MaxModules-1:0]           stage_step_full;  // change of the total pool use
-  val_t [MaxModules-1:0]           stage_step_truncated;
-  val_t                            stage_occupancy;
-  val_t                            stage_pool;
+  logic [MaxModules-1:0] stage_own_full;
+  logic [MaxModules-1:0] stage_own_truncated;
+  val_t [MaxModules-1:0] stage_pool_full;  // pool use after the full packet
+  val_t [MaxModules-1:0] stage_pool_truncated;
+  val_t [MaxModules-1:0] stage_step_full;  // change of the total pool use
+  val_t [MaxModules-1:0] stage_step_truncated;
+  val_t [MaxModules-1:0] stage_total_full;  // total with the packet, without the modules ahead
+  val_t stage_total_truncated;
+  val_t [MaxModules-1:0]           stage_pool_after_full;  // pool use with the packet, without the modules ahead
+  val_t [MaxModules-1:0] stage_pool_after_truncated;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_valid          <= 1'b0;
-      stage_words          <= '0;
-      stage_own_full       <= '0;
-      stage_own_truncated  <= '0;
-      stage_pool_full      <= '0;
-      stage_pool_truncated <= '0;
-      stage_step_full      <= '0;
-      stage_step_truncated <= '0;
-      stage_occupancy      <= '0;
-      stage_pool           <= '0;
+      stage_valid                <= 1'b0;
+      stage_words                <= '0;
+      stage_own_full             <= '0;
+      stage_own_truncated        <= '0;
+      stage_pool_full            <= '0;
+      stage_pool_truncated       <= '0;
+      stage_step_full            <= '0;
+      stage_step_truncated       <= '0;
+      stage_total_full           <= '0;
+      stage_total_truncated      <= '0;
+      stage_pool_after_full      <= '0;
+      stage_pool_after_truncated <= '0;
     end else begin
       stage_valid <= alloc_req.valid;
       if (alloc_req.valid) begin
-        stage_words         <= alloc_req.words;
-        stage_own_full      <= own_full;
-        stage_own_truncated <= own_truncated;
-        stage_occupancy     <= occupancy_total;
-        stage_pool          <= pool_total;
+        stage_words           <= alloc_req.words;
+        stage_own_full        <= own_full;
+        stage_own_truncated   <= own_truncated;
+        stage_total_truncated <= occupancy_total + val_t'(1);
         for (int m = 0; m < MaxModules; m++) begin
-          stage_pool_full[m]      <= pool_full[m];
-          stage_pool_truncated[m] <= pool_truncated[m];
-          stage_step_full[m]      <= pool_full[m] - pool_now[m];
-          stage_step_truncated[m] <= pool_truncated[m] - pool_now[m];
+          stage_pool_full[m]            <= pool_full[m];
+          stage_pool_truncated[m]       <= pool_truncated[m];
+          stage_step_full[m]            <= step_full[m];
+          stage_step_truncated[m]       <= step_truncated[m];
+          stage_total_full[m]           <= occupancy_total + val_t'(alloc_req.words[m]);
+          stage_pool_after_full[m]      <= pool_others[m] + pool_full[m];
+          stage_pool_after_truncated[m] <= pool_others[m] + pool_truncated[m];
         end
       end
     end
   end
 
   // STAGE 2: GRANT CHAIN
-  logic [ModuleW-1:0]    grant_start;
-  logic [MaxModules-1:0] error_pending;
-  logic [MaxModules-1:0] grant_write;
-  logic [MaxModules-1:0] grant_truncate;
-  logic [MaxModules-1:0] grant_drop;
-  logic [MaxModules-1:0] grant_discard;
-  logic [MaxModules-1:0] grant_in_reservation;
+  // The fits of every module are formed in parallel for each outcome of the
+  // one or two modules ahead of it in grant order, and the chain only selects
+  // among them. Three adders and compares in series do not close at 80 MHz.
+  typedef enum logic [1:0] {
+    GRANT_NONE,
+    GRANT_FULL,
+    GRANT_TRUNCATED
+  } grant_e;
 
+  localparam int unsigned Outcomes = 3;
+
+  // Module that decides distance places ahead of m
+  function automatic int unsigned ahead(input int unsigned m, input int unsigned distance);
+    int unsigned result;
+    result = m;
+    for (int unsigned step = 0; step < distance; step++) begin
+      result = (result == 0) ? Modules - 1 : result - 1;
+    end
+    return result;
+  endfunction
+
+  function automatic grant_e decision(input logic active, input logic full, input logic truncated);
+    if (!active) begin
+      return GRANT_NONE;
+    end else if (full) begin
+      return GRANT_FULL;
+    end else if (truncated) begin
+      return GRANT_TRUNCATED;
+    end
+    return GRANT_NONE;
+  endfunction
+
+  logic   [   ModuleW-1:0]                             grant_start;
+  logic   [MaxModules-1:0]                             error_pending;
+  logic   [MaxModules-1:0]                             grant_active;  // decided, not flushed
+  logic   [MaxModules-1:0]                             grant_write;
+  logic   [MaxModules-1:0]                             grant_truncate;
+  logic   [MaxModules-1:0]                             grant_drop;
+  logic   [MaxModules-1:0]                             grant_discard;
+  logic   [MaxModules-1:0]                             grant_in_reservation;
+  val_t   [MaxModules-1:0][Outcomes-1:0]               total_step;
+  val_t   [MaxModules-1:0][Outcomes-1:0]               pool_step;
+  logic   [MaxModules-1:0][Outcomes-1:0][Outcomes-1:0] full_fits;  // by the outcomes ahead
+  logic   [MaxModules-1:0][Outcomes-1:0][Outcomes-1:0] truncated_fits;
+  grant_e [MaxModules-1:0]                             outcome;
+
+  // Fits for every outcome ahead
   always_comb begin
-    val_t total_run;
-    val_t pool_run;
-    total_run            = stage_occupancy;
-    pool_run             = stage_pool;
-    grant_write          = '0;
-    grant_truncate       = '0;
-    grant_drop           = '0;
-    grant_discard        = '0;
-    grant_in_reservation = '0;
-    granted_words        = '0;
+    for (int m = 0; m < MaxModules; m++) begin
+      total_step[m][GRANT_NONE]      = '0;
+      total_step[m][GRANT_FULL]      = val_t'(stage_words[m]);
+      total_step[m][GRANT_TRUNCATED] = val_t'(1);
+      pool_step[m][GRANT_NONE]       = '0;
+      pool_step[m][GRANT_FULL]       = stage_step_full[m];
+      pool_step[m][GRANT_TRUNCATED]  = stage_step_truncated[m];
+    end
 
-    for (int step = 0; step < Modules; step++) begin
-      int target;
-      target = int'(grant_start) + step;
-      target = (target >= Modules) ? target - Modules : target;
-
-      for (int m = 0; m < Modules; m++) begin
-        logic full_fits;
-        logic truncated_fits;
-        val_t words;
-        words = val_t'(stage_words[m]);
-        full_fits = (total_run + words <= limit_total)
-            && (stage_own_full[m]
-                || ((stage_pool_full[m] <= limit_cap_full[m])
-                    && (pool_run + stage_step_full[m] <= limit_pool_full)));
-        truncated_fits = (total_run + val_t'(1) <= limit_total)
-            && (stage_own_truncated[m]
-                || ((stage_pool_truncated[m] <= limit_cap[m])
-                    && (pool_run + stage_step_truncated[m] <= limit_pool)));
-        grant_in_reservation[m] = stage_own_full[m];
-
-        if (target == m && stage_valid && limit_enable[m]) begin
-          if (flush) begin
-            grant_discard[m] = 1'b1;
-          end else if (full_fits) begin
-            grant_write[m]   = 1'b1;
-            granted_words[m] = OccW'(stage_words[m]);
-            total_run        = total_run + words;
-            pool_run         = pool_run + stage_step_full[m];
-          end else if (truncated_fits) begin
-            grant_write[m]    = 1'b1;
-            grant_truncate[m] = 1'b1;
-            granted_words[m]  = OccW'(1);
-            total_run         = total_run + val_t'(1);
-            pool_run          = pool_run + stage_step_truncated[m];
-          end else begin
-            grant_drop[m] = 1'b1;
-          end
+    for (int m = 0; m < MaxModules; m++) begin
+      int unsigned first_ahead;
+      int unsigned second_ahead;
+      first_ahead  = ahead(m, 1);
+      second_ahead = ahead(m, 2);
+      for (int first = 0; first < Outcomes; first++) begin
+        for (int second = 0; second < Outcomes; second++) begin
+          val_t total_ahead;
+          val_t pool_ahead;
+          total_ahead = total_step[first_ahead][first] + total_step[second_ahead][second];
+          pool_ahead = pool_step[first_ahead][first] + pool_step[second_ahead][second];
+          full_fits[m][first][second] = (stage_total_full[m] + total_ahead <= limit_total)
+              && (stage_own_full[m]
+                  || ((stage_pool_full[m] <= limit_cap_full[m])
+                      && (stage_pool_after_full[m] + pool_ahead <= limit_pool_full)));
+          truncated_fits[m][first][second] = (stage_total_truncated + total_ahead <= limit_total)
+              && (stage_own_truncated[m]
+                  || ((stage_pool_truncated[m] <= limit_cap[m])
+                      && (stage_pool_after_truncated[m] + pool_ahead <= limit_pool)));
         end
       end
+    end
+  end
+
+  // Chain for every grant start
+  always_comb begin
+    for (int m = 0; m < MaxModules; m++) begin
+      grant_active[m] = stage_valid && limit_enable[m] && !flush;
+      outcome[m]      = GRANT_NONE;
+    end
+
+    for (int start = 0; start < Modules; start++) begin
+      grant_e [MaxModules-1:0] chain;
+      for (int m = 0; m < MaxModules; m++) begin
+        chain[m] = GRANT_NONE;
+      end
+      for (int step = 0; step < Modules; step++) begin
+        int unsigned m;
+        grant_e      first;
+        grant_e      second;
+        m = (start + step >= Modules) ? start + step - Modules : start + step;
+        first = (step >= 1) ? chain[ahead(m, 1)] : GRANT_NONE;
+        second = (step >= 2) ? chain[ahead(m, 2)] : GRANT_NONE;
+        chain[m] = decision(grant_active[m], full_fits[m][first][second],
+                            truncated_fits[m][first][second]);
+      end
+      if (int'(grant_start) == start) begin
+        outcome = chain;
+      end
+    end
+
+    for (int m = 0; m < MaxModules; m++) begin
+      grant_write[m]          = outcome[m] != GRANT_NONE;
+      grant_truncate[m]       = outcome[m] == GRANT_TRUNCATED;
+      grant_drop[m]           = grant_active[m] && outcome[m] == GRANT_NONE;
+      grant_discard[m]        = stage_valid && limit_enable[m] && flush;
+      grant_in_reservation[m] = stage_own_full[m];
+      unique case (outcome[m])
+        GRANT_FULL:      granted_words[m] = OccW'(stage_words[m]);
+        GRANT_TRUNCATED: granted_words[m] = OccW'(1);
+        default:         granted_words[m] = '0;
+      endcase
     end
   end
 
@@ -288,8 +364,22 @@ module gdk_alloc
   end
 
   // OCCUPANCY AND GRANT START
-  // The buffer is emptied by the time the flush ends, so the occupancy is held
-  // at zero for the whole flush and drains reported meanwhile are ignored.
+  // The occupancy after each outcome is formed beside the fits, so the chain
+  // only selects it. The buffer is emptied by the time the flush ends, so the
+  // occupancy is held at zero for the whole flush and drains reported
+  // meanwhile are ignored.
+  logic [MaxModules-1:0][    OccW-1:0]           drained;
+  logic [MaxModules-1:0][Outcomes-1:0][OccW-1:0] next_occupancy;
+
+  always_comb begin
+    for (int m = 0; m < MaxModules; m++) begin
+      drained[m] = occupancy[m] - (drain.valid ? OccW'(drain.words[m]) : OccW'(0));
+      next_occupancy[m][GRANT_NONE] = drained[m];
+      next_occupancy[m][GRANT_FULL] = drained[m] + OccW'(stage_words[m]);
+      next_occupancy[m][GRANT_TRUNCATED] = drained[m] + OccW'(1);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       occupancy   <= '0;
@@ -299,8 +389,7 @@ module gdk_alloc
       grant_start <= '0;
     end else begin
       for (int m = 0; m < MaxModules; m++) begin
-        occupancy[m] <= occupancy[m] + granted_words[m]
-            - (drain.valid ? OccW'(drain.words[m]) : OccW'(0));
+        occupancy[m] <= next_occupancy[m][outcome[m]];
       end
       if (decide) begin
         grant_start <= (int'(grant_start) == Modules - 1) ? '0 : grant_start + 1'b1;

@@ -38,18 +38,24 @@ module gdk_buffer
   } entry_t;
 
   // POINTERS
-  logic   [     BankW-1:0]           head_bank;
-  logic   [      RowW-1:0]           head_row;
-  logic   [     BankW-1:0]           tail_bank;
-  logic   [      RowW-1:0]           tail_row;
-  logic   [   StoredW-1:0]           stored;
-  logic   [MaxModules-1:0][OccW-1:0] packets;  // stored packets not yet started
+  logic [     BankW-1:0]           head_bank;
+  logic [      RowW-1:0]           head_row;
+  logic [     BankW-1:0]           tail_bank;
+  logic [      RowW-1:0]           tail_row;
+  logic [   StoredW-1:0]           stored;
+  logic [MaxModules-1:0][OccW-1:0] packets;  // stored packets not yet started
 
   // WRITE GROUP
-  logic   [    GroupW-1:0]           first_len;
-  logic   [    GroupW-1:0]           second_len;
-  logic   [    GroupW-1:0]           group_len;
-  entry_t [GroupWords-1:0]           group;
+  // Packet 1 follows packet 0 directly, so it is moved up by the length of
+  // packet 0 in a log shifter and merged by OR.
+  localparam int unsigned ShiftLevels = $clog2(PacketWords + 1);
+
+  logic   [    GroupW-1:0] first_len;
+  logic   [    GroupW-1:0] second_len;
+  logic   [    GroupW-1:0] group_len;
+  entry_t [GroupWords-1:0] first_entry;
+  entry_t [GroupWords-1:0] second_entry;
+  entry_t [GroupWords-1:0] group;
 
   always_comb begin
     first_len  = buf_wr.packet[0].valid ? GroupW'(buf_wr.packet[0].len) : '0;
@@ -57,47 +63,80 @@ module gdk_buffer
     group_len  = first_len + second_len;
 
     for (int index = 0; index < GroupWords; index++) begin
-      group[index] = '0;
+      first_entry[index]  = '0;
+      second_entry[index] = '0;
       if (index < PacketWords && GroupW'(index) < first_len) begin
-        group[index].sop  = (index == 0);
-        group[index].mod  = buf_wr.packet[0].mod;
-        group[index].word = buf_wr.packet[0].word[index];
-      end else begin
-        for (int shift = 0; shift <= PacketWords; shift++) begin
-          if (first_len == GroupW'(shift) && index >= shift && index - shift < PacketWords
-              && GroupW'(index - shift) < second_len) begin
-            group[index].sop  = (index == shift);
-            group[index].mod  = buf_wr.packet[1].mod;
-            group[index].word = buf_wr.packet[1].word[index-shift];
-          end
+        first_entry[index].sop  = (index == 0);
+        first_entry[index].mod  = buf_wr.packet[0].mod;
+        first_entry[index].word = buf_wr.packet[0].word[index];
+      end
+      if (index < PacketWords && GroupW'(index) < second_len) begin
+        second_entry[index].sop  = (index == 0);
+        second_entry[index].mod  = buf_wr.packet[1].mod;
+        second_entry[index].word = buf_wr.packet[1].word[index];
+      end
+    end
+
+    for (int level = 0; level < ShiftLevels; level++) begin
+      if (first_len[level]) begin
+        for (int index = GroupWords - 1; index >= 0; index--) begin
+          second_entry[index] = (index >= (1 << level)) ? second_entry[index-(1<<level)] : '0;
         end
       end
     end
+
+    group = first_entry | second_entry;
   end
 
   // BANK WRITE PORTS
-  // Bank b takes group words j, j + Banks, ... where j = (b - tail_bank) mod
-  // Banks, into consecutive rows starting one row further when b < tail_bank.
-  logic [Banks-1:0][Ports-1:0]             write_en;
-  logic [Banks-1:0][Ports-1:0][  RowW-1:0] write_row;
-  logic [Banks-1:0][Ports-1:0][EntryW-1:0] write_data;
+  // Group word j goes to address tail + j, so port p of every bank takes
+  // group words p * Banks to p * Banks + Banks - 1 rotated by tail_bank, and
+  // lands one row further in the banks below tail_bank. The rotation is done
+  // modulo Banks in log levels.
+  typedef struct packed {
+    logic   valid;
+    entry_t entry;
+  } slot_t;
+
+  logic  [Banks-1:0][Ports-1:0]             write_en;
+  logic  [Banks-1:0][Ports-1:0][  RowW-1:0] write_row;
+  logic  [Banks-1:0][Ports-1:0][EntryW-1:0] write_data;
+  slot_t [Ports-1:0][Banks-1:0]             port_slot;
 
   always_comb begin
+    for (int port = 0; port < Ports; port++) begin
+      for (int bank = 0; bank < Banks; bank++) begin
+        int unsigned index;
+        index = port * Banks + bank;
+        port_slot[port][bank] = '0;
+        if (index < GroupWords) begin
+          port_slot[port][bank].valid = GroupW'(index) < group_len;
+          port_slot[port][bank].entry = group[index];
+        end
+      end
+
+      for (int level = 0; level < BankW; level++) begin
+        slot_t [Banks-1:0] rotated;
+        for (int bank = 0; bank < Banks; bank++) begin
+          int unsigned distance;
+          int unsigned from;
+          distance = (1 << level) % Banks;
+          from = (bank >= distance) ? bank - distance : bank + Banks - distance;
+          rotated[bank] = port_slot[port][from];
+        end
+        if (tail_bank[level]) begin
+          port_slot[port] = rotated;
+        end
+      end
+    end
+
     for (int bank = 0; bank < Banks; bank++) begin
       for (int port = 0; port < Ports; port++) begin
         int unsigned row;
-        write_en[bank][port] = 1'b0;
-        write_data[bank][port] = '0;
         row = int'(tail_row) + port + ((bank < int'(tail_bank)) ? 1 : 0);
         write_row[bank][port] = RowW'((row >= Rows) ? row - Rows : row);
-        for (int start = 0; start < Banks; start++) begin
-          int unsigned index;
-          index = ((bank >= start) ? bank - start : bank - start + Banks) + port * Banks;
-          if (tail_bank == BankW'(start) && index < GroupWords) begin
-            write_en[bank][port]   = !discard && (GroupW'(index) < group_len);
-            write_data[bank][port] = group[index];
-          end
-        end
+        write_en[bank][port] = !discard && port_slot[port][bank].valid;
+        write_data[bank][port] = port_slot[port][bank].entry;
       end
     end
   end
@@ -125,44 +164,73 @@ module gdk_buffer
   end
 
   // READ RESPONSE
+  // Offset k of the response comes from bank head_bank + k, a rotation
+  // modulo Banks done in log levels like the write side.
+  entry_t [     Banks-1:0] head_ring;
   entry_t [ ReadWords-1:0] head_entry;
   logic   [LaneCountW-1:0] head_avail;
 
   always_comb begin
     head_avail = (stored >= StoredW'(ReadWords)) ? LaneCountW'(ReadWords) : LaneCountW'(stored);
-    for (int offset = 0; offset < ReadWords; offset++) begin
-      head_entry[offset] = '0;
-      for (int start = 0; start < Banks; start++) begin
-        int unsigned bank;
-        bank = (start + offset >= Banks) ? start + offset - Banks : start + offset;
-        if (head_bank == BankW'(start) && LaneCountW'(offset) < head_avail) begin
-          head_entry[offset] = read_data[bank];
-        end
+
+    head_ring  = read_data;
+    for (int level = 0; level < BankW; level++) begin
+      entry_t [Banks-1:0] rotated;
+      for (int offset = 0; offset < Banks; offset++) begin
+        int unsigned distance;
+        int unsigned from;
+        distance = (1 << level) % Banks;
+        from = (offset + distance >= Banks) ? offset + distance - Banks : offset + distance;
+        rotated[offset] = head_ring[from];
       end
+      if (head_bank[level]) begin
+        head_ring = rotated;
+      end
+    end
+
+    for (int offset = 0; offset < ReadWords; offset++) begin
+      head_entry[offset] = (LaneCountW'(offset) < head_avail) ? head_ring[offset] : '0;
     end
   end
 
   // POP AND DISCARD COUNTS
-  logic [LaneCountW-1:0]           pop_count;
-  logic [MaxModules-1:0][OccW-1:0] popped_packets;
-  logic [MaxModules-1:0][OccW-1:0] written_packets;
+  // The packet starts of each module below every offset of the response are
+  // counted from the registered response, so the pop count that arrives late
+  // from the formatter only selects one of them.
+  logic [LaneCountW-1:0]                                pop_count;
+  logic [MaxModules-1:0][MaxOutLanes:0][LaneCountW-1:0] starts_below;
+  logic [MaxModules-1:0][     OccW-1:0]                 popped_packets;
+  logic [MaxModules-1:0][     OccW-1:0]                 written_packets;
+  logic [MaxModules-1:0][     OccW-1:0]                 kept_packets;  // before the pop
 
   always_comb begin
     pop_count = rd_req.valid ? rd_req.count : '0;
     for (int m = 0; m < MaxModules; m++) begin
-      popped_packets[m]  = '0;
-      written_packets[m] = '0;
+      logic [MaxOutLanes-1:0] module_starts;
       for (int offset = 0; offset < MaxOutLanes; offset++) begin
-        if (LaneCountW'(offset) < pop_count && rd_rsp.sop[offset]
-            && rd_rsp.mod[offset] == ModuleW'(m)) begin
-          popped_packets[m] = popped_packets[m] + 1'b1;
+        module_starts[offset] = rd_rsp.sop[offset] && rd_rsp.mod[offset] == ModuleW'(m);
+      end
+      for (int limit = 0; limit <= MaxOutLanes; limit++) begin
+        starts_below[m][limit] = '0;
+        for (int offset = 0; offset < limit; offset++) begin
+          starts_below[m][limit] = starts_below[m][limit] + LaneCountW'(module_starts[offset]);
         end
       end
+
+      popped_packets[m] = OccW'(starts_below[m][MaxOutLanes]);
+      for (int limit = 0; limit < MaxOutLanes; limit++) begin
+        if (pop_count == LaneCountW'(limit)) begin
+          popped_packets[m] = OccW'(starts_below[m][limit]);
+        end
+      end
+
+      written_packets[m] = '0;
       for (int slot = 0; slot < 2; slot++) begin
         if (buf_wr.packet[slot].valid && buf_wr.packet[slot].mod == ModuleW'(m)) begin
           written_packets[m] = written_packets[m] + 1'b1;
         end
       end
+      kept_packets[m] = packets[m] + written_packets[m];
     end
   end
 
@@ -223,7 +291,7 @@ module gdk_buffer
       tail_row  <= next_tail_row;
       stored    <= stored + StoredW'(group_len) - StoredW'(pop_count);
       for (int m = 0; m < MaxModules; m++) begin
-        packets[m] <= packets[m] + written_packets[m] - popped_packets[m];
+        packets[m] <= kept_packets[m] - popped_packets[m];
       end
     end
   end
@@ -245,7 +313,7 @@ module gdk_buffer
         end
       end
       for (int m = 0; m < MaxModules; m++) begin
-        rd_rsp.dropped[m] <= discard ? packets[m] + written_packets[m] - popped_packets[m] : '0;
+        rd_rsp.dropped[m] <= discard ? kept_packets[m] - popped_packets[m] : '0;
       end
     end
   end

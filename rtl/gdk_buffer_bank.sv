@@ -13,27 +13,59 @@ module gdk_buffer_bank #(
     output logic [WIDTH-1:0]            rd_data
 );
 
+  localparam bit ByResidue = (PORTS > 1) && ((PORTS & (PORTS - 1)) == 0) && (ROWS % PORTS == 0);
+  localparam int unsigned ResidueW = (PORTS > 1) ? $clog2(PORTS) : 1;
+
   // STORAGE
   // The data flops have no reset. The reader only takes rows that were written.
   logic [ROWS-1:0][WIDTH-1:0] entry;
+  logic [ROWS-1:0]            row_hit;
+  logic [ROWS-1:0][WIDTH-1:0] row_data;
 
-  for (genvar row = 0; row < ROWS; row++) begin : g_row
-    logic [PORTS-1:0] hit;
-    logic [WIDTH-1:0] data;
+  for (genvar row = 0; row < ROWS; row++) begin : g_entry
+    always_ff @(posedge clk) begin
+      if (row_hit[row]) begin
+        entry[row] <= row_data[row];
+      end
+    end
+  end
+
+  // WRITE SELECT
+  // The buffer writes consecutive rows, so every enabled port has its own row
+  // residue when PORTS is a power of two that divides ROWS. The data is then
+  // steered once per residue rather than once per row.
+  if (ByResidue) begin : g_residue
+    logic [PORTS-1:0][WIDTH-1:0] residue_data;
 
     always_comb begin
-      data = '0;
+      residue_data = '0;
       for (int port = 0; port < PORTS; port++) begin
-        hit[port] = wr_en[port] && (wr_row[port] == RowW'(row));
-        if (hit[port]) begin
-          data = wr_data[port];
+        if (wr_en[port]) begin
+          residue_data[wr_row[port][ResidueW-1:0]] = wr_data[port];
         end
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (|hit) begin
-        entry[row] <= data;
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      always_comb begin
+        row_hit[row] = 1'b0;
+        for (int port = 0; port < PORTS; port++) begin
+          row_hit[row] = row_hit[row] || (wr_en[port] && wr_row[port] == RowW'(row));
+        end
+        row_data[row] = residue_data[row%PORTS];
+      end
+    end
+  end else begin : g_port
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      always_comb begin
+        row_hit[row]  = 1'b0;
+        row_data[row] = '0;
+        for (int port = 0; port < PORTS; port++) begin
+          if (wr_en[port] && wr_row[port] == RowW'(row)) begin
+            row_hit[row]  = 1'b1;
+            row_data[row] = wr_data[port];
+          end
+        end
       end
     end
   end
@@ -49,6 +81,11 @@ module gdk_buffer_bank #(
     for (genvar second = first + 1; second < PORTS; second++) begin : g_pair
       assert property (@(posedge clk)
           wr_en[first] && wr_en[second] |-> wr_row[first] != wr_row[second]);
+
+      if (ByResidue) begin : g_residue_check
+        assert property (@(posedge clk) wr_en[first] && wr_en[second] |->
+            wr_row[first][ResidueW-1:0] != wr_row[second][ResidueW-1:0]);
+      end
     end
   end
 `endif

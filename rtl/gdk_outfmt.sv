@@ -72,12 +72,17 @@ module gdk_outfmt
   logic       [      LenW-1:0] remaining;  // words left of the packet on the wire
   logic                        sample;
   logic       [LaneCountW-1:0] lanes;
+  logic       [LaneCountW-1:0] row_lanes;
+  logic       [LaneCountW-1:0] slots;  // lanes left for buffered words
 
   assign sample = tick.run && tick.first;
   assign buffer_apply = sample && state == FMT_DISCARD && row_phase == '0 && !tick.buffer_reset;
   assign discard = state == FMT_DISCARD || state == FMT_APPLY;
   assign flush = tick.buffer_reset || state != FMT_RUN;
 
+  // The lane count is taken with the row, a cycle before the row is composed.
+  // It only changes in the cycle after buffer_apply, and the switch row that
+  // would see the old value carries nothing that depends on it.
   always_comb begin
     if (ctrl.out_lanes == '0) begin
       lanes = LaneCountW'(1);
@@ -89,7 +94,6 @@ module gdk_outfmt
   end
 
   // ROW CONTENTS
-  logic             [ LaneCountW-1:0]                 slots;
   logic             [ LaneCountW-1:0]                 take;
   logic             [MaxOutLanes-1:0][     WordW-1:0] row_word;
   logic             [ MaxModules-1:0][LaneCountW-1:0] row_drain;
@@ -107,7 +111,6 @@ module gdk_outfmt
     status_word.count        = StatusCount;
     status_word.index        = row_status_index;
 
-    slots                    = status_row ? lanes - 1'b1 : lanes;
     unique case (state)
       FMT_RUN:    take = (rd_rsp.avail < slots) ? rd_rsp.avail : slots;
       FMT_FINISH: take = (remaining < LenW'(slots)) ? LaneCountW'(remaining) : slots;
@@ -116,7 +119,7 @@ module gdk_outfmt
 
     for (int lane = 0; lane < MaxOutLanes; lane++) begin
       row_word[lane] = IdleWord;
-      if (lane < Lanes && LaneCountW'(lane) < lanes) begin
+      if (lane < Lanes && LaneCountW'(lane) < row_lanes) begin
         if (status_row && lane == 0) begin
           row_word[lane] = status_word;
         end else if (status_row) begin
@@ -141,19 +144,25 @@ module gdk_outfmt
 
   // PACKET TRACKING
   // The remaining words of the packet on the wire come from the length of the
-  // last packet that starts within the row, or from the count before it.
+  // last packet that starts within the row, or from the count before it. The
+  // last start is found as a one-hot select rather than a priority chain.
   always_comb begin
-    logic [LenW:0] packet_end;
-    logic          started;
-    packet_end = '0;
-    started    = 1'b0;
+    logic [MaxOutLanes-1:0] starts;
+    logic [MaxOutLanes-1:0] last_start;
+    logic [         LenW:0] packet_end;
     for (int offset = 0; offset < MaxOutLanes; offset++) begin
-      if (LaneCountW'(offset) < take && rd_rsp.sop[offset]) begin
-        packet_end = (LenW + 1)'(offset) + (LenW + 1)'(first_word_length(rd_rsp.word[offset]));
-        started    = 1'b1;
+      starts[offset] = LaneCountW'(offset) < take && rd_rsp.sop[offset];
+    end
+    packet_end = '0;
+    for (int offset = 0; offset < MaxOutLanes; offset++) begin
+      last_start[offset] = starts[offset] && (starts >> (offset + 1)) == '0;
+      if (last_start[offset]) begin
+        packet_end = packet_end |
+            ((LenW + 1)'(offset) + (LenW + 1)'(first_word_length(rd_rsp.word[offset])));
       end
     end
-    next_remaining = started ? LenW'(packet_end - (LenW + 1)'(take)) : remaining - LenW'(take);
+    next_remaining = (starts != '0) ? LenW'(packet_end - (LenW + 1)'(take))
+        : remaining - LenW'(take);
   end
 
   // ROW SEQUENCE
@@ -166,10 +175,14 @@ module gdk_outfmt
       status_index     <= '0;
       row_status_index <= '0;
       remaining        <= '0;
+      row_lanes        <= LaneCountW'(1);
+      slots            <= '0;
     end else begin
       compose <= sample;
       if (sample) begin
         status_row       <= row_phase == '0;
+        row_lanes        <= lanes;
+        slots            <= (row_phase == '0) ? lanes - 1'b1 : lanes;
         row_phase        <= row_phase + 1'b1;
         row_status_index <= status_index;
         if (row_phase == '0) begin
@@ -266,6 +279,10 @@ module gdk_outfmt
   assert property (@(posedge clk) disable iff (!rst_n) out_strobe |-> tick.first);
 
   assert property (@(posedge clk) disable iff (!rst_n) compose |-> !sample);
+
+  assert property (@(posedge clk) disable iff (!rst_n) compose && !$past(
+      buffer_apply
+  ) |-> lanes == row_lanes);
 `endif
 
 endmodule
