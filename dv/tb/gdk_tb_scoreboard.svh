@@ -18,6 +18,7 @@ class gdk_tb_scoreboard;
   gdk_tb_config settings;  // content settings in force
   gdk_tb_config previous;  // accepted as well inside the change window
   gdk_tb_config active;  // allocator settings in force
+  gdk_tb_config upcoming;  // staged allocator settings, in force from the switch row
   int unsigned change_from;
   int unsigned change_to;
 
@@ -125,7 +126,7 @@ class gdk_tb_scoreboard;
     switch_known = 1'b0;
     decisions_checked = 1'b0;
     resync_from = from;
-    active = next.copy();
+    upcoming = next.copy();
   endfunction
 
   // Switch row, grant order from module 0
@@ -363,14 +364,20 @@ class gdk_tb_scoreboard;
     end
 
     // Crossings decided before the switch row never leave, the first one after it starts the grant order.
+    // Those ahead of it were decided with the old settings, so only the survivors take the new ones.
     if (resync && switch_known && seen.first_row > switch_seen) begin
       int unsigned survivor = switch_seen + 3 - row_offset;
       forever begin
-        expand();
-        if (pending.size() == 0 || pending[0].data.number >= survivor) break;
+        if (pending.size() == 0) begin
+          if (crossings.size() == 0 || crossings[0].number >= survivor) break;
+          expand();
+          continue;
+        end
+        if (pending[0].data.number >= survivor) break;
         discarded[pending[0].module_index]++;
         void'(pending.pop_front());
       end
+      active = upcoming.copy();
       resync = 1'b0;
       drop_flag = '0;
     end
