@@ -565,7 +565,7 @@ module tb_gdk_bufpath;
     end
 
     // targets of the profiles
-    if (test_name == "saturated" || test_name == "edge") begin
+    if (test_name == "saturated" || test_name == "edge" || test_name == "headroom") begin
       for (int m = 0; m < 3; m++) check(model.dropped[m] == 0, "drop under a valid setting");
     end
     if (test_name == "hot") begin
@@ -675,6 +675,13 @@ module tb_gdk_bufpath;
         profile = PROFILE_QUIET;
         first = make_settings(12, 3'b111, 0, 96);
         first.reservation[1] = 291;
+      end
+      "headroom": begin
+        profile = PROFILE_HOT;
+        hot_mask = 3'b110;
+        first = make_settings(12, 3'b111, 0, 300);
+        first.cap[0] = headroom_rows(CFG.depth, 12);
+        crossings = 4000;
       end
       "poolfull": begin
         profile = PROFILE_HOT;
