@@ -1,0 +1,51 @@
+# TRIPLICATION
+# The Makefile's settings win where it sets them, the defaults below let this file run alone.
+SYNTH    ?= gatesyn tools/synth.tcl
+SIM      ?= poppy sim
+PDK_ROOT ?= /opt/pdk
+SLOW_LIB ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+TECH_LEF ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lef/sg13g2_tech.lef
+CELL_LEF ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lef/sg13g2_stdcell.lef
+SDC      ?= syn/constraints.sdc
+NPROC    ?= $(shell nproc 2>/dev/null || echo 1)
+
+TMR_BUILD       ?= $(or $(OUT),build)/tmr
+TMR_TOP         := gdk_regfile
+TMR_RTL         := rtl/gdk_pkg.sv rtl/gdk_tmr_copy.sv rtl/gdk_tmr_reg.sv rtl/gdk_regfile_status.sv rtl/gdk_regfile.sv
+TMR_NETLIST      = $(TMR_BUILD)/$(TMR_TOP).v
+TMR_BITS        ?= 5197
+TMR_CELL_MODELS ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
+                   $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_udp.v
+TMR_SEED        ?= 1
+
+.PHONY: tmr-check tmr-gate
+
+# REGISTER FILE NETLIST
+# Synthesis keeps the copy wrappers as modules, and the gate-level testbench forces their q ports by name.
+$(TMR_BUILD)/$(TMR_TOP).f: $(TMR_RTL)
+	@mkdir -p $(@D)
+	@printf '%s\n' $(TMR_RTL) > $@
+
+$(TMR_NETLIST): $(TMR_BUILD)/$(TMR_TOP).f $(TMR_RTL) $(SDC) tools/synth.tcl
+	@echo "synthesizing $(TMR_TOP) at the slow corner, log in $(TMR_BUILD)/synth.log"
+	@status=0; $(SYNTH) $< $(TMR_TOP) $(SDC) $(TMR_BUILD) $(NPROC) $(SLOW_LIB) $(TECH_LEF) $(CELL_LEF) \
+	  > $(TMR_BUILD)/synth.log 2>&1 || status=$$?; \
+	if [ $$status -ne 0 ] || [ ! -s $@ ]; then \
+	  tail -n 20 $(TMR_BUILD)/synth.log; echo "synthesis of $(TMR_TOP) failed (exit $$status)"; rm -f $@; exit 1; \
+	fi
+
+# COPY COUNT
+tmr-check: $(TMR_NETLIST)
+	@status=0; python3 syn/check_tmr.py $< --top $(TMR_TOP) --expect-bits $(TMR_BITS) --liberty $(SLOW_LIB) \
+	  > $(TMR_BUILD)/check_tmr.log 2>&1 || status=$$?; \
+	cat $(TMR_BUILD)/check_tmr.log; exit $$status
+
+# GATE-LEVEL UPSETS
+tmr-gate: $(TMR_NETLIST)
+	@echo "forcing upsets in the $(TMR_TOP) netlist, log in $(TMR_BUILD)/tmr_gate.log"
+	@status=0; $(SIM) -f dv/gate/tmr_gate.f $< $(TMR_CELL_MODELS) -nospecify --timescale 1ns/1ps \
+	  --cache $(TMR_BUILD)/sim_cache --top tb_gdk_tmr_gate --seed $(TMR_SEED) > $(TMR_BUILD)/tmr_gate.log 2>&1 || status=$$?; \
+	if [ $$status -ne 0 ] || ! grep -q '^TEST PASSED' $(TMR_BUILD)/tmr_gate.log; then \
+	  tail -n 20 $(TMR_BUILD)/tmr_gate.log; echo "tmr-gate failed (exit $$status)"; exit 1; \
+	fi; \
+	tail -n 1 $(TMR_BUILD)/tmr_gate.log
