@@ -1,0 +1,92 @@
+include tools/tools.mk
+
+SHELL       := bash
+.SHELLFLAGS := -euo pipefail -c
+
+TOP            := gdk_conc
+BUILDS         := default minimal
+OUT            := build
+NPROC          := $(shell nproc 2>/dev/null || echo 1)
+JOBS           ?= $(NPROC)
+TIMEOUT        ?= 300
+TARGET_TIMEOUT ?= 900
+SYNTH_THREADS  ?= $(NPROC)
+PYTHON         ?= python3
+PDK_ROOT       ?= /opt/pdk
+
+STDCELL       := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
+SLOW_LIB      := $(STDCELL)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+TECH_LEF      := $(STDCELL)/lef/sg13g2_tech.lef
+CELL_LEF      := $(STDCELL)/lef/sg13g2_stdcell.lef
+SDC           := syn/constraints.sdc
+LINT_WAIVERS  := $(wildcard rtl/lint/verilator.vlt)
+SLANG_WAIVERS := $(wildcard rtl/lint/slang.f)
+
+export SIM_RUN SIM_RANDOM_INIT SIM_ERROR_REGEX
+
+.PHONY: all lint elab test test-unit test-top targets synth check-tools versions clean
+.PHONY: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+all: lint test elab
+
+# LINT
+lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+
+$(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%: rtl/$(TOP)_%.f $(LINT_WAIVERS)
+	verilator --lint-only -Wall --top-module $(TOP) --Mdir $(OUT)/lint/verilator-$* $(LINT_WAIVERS) -f $<
+
+$(addprefix lint-slang-,$(BUILDS)): lint-slang-%: rtl/$(TOP)_%.f
+	slang --quiet -Werror --top $(TOP) $(addprefix -f ,$(SLANG_WAIVERS)) -f $<
+
+# ELABORATION
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%: rtl/$(TOP)_%.f
+	@mkdir -p $(OUT)/elab
+	@echo "elaborating the $* build for synthesis"
+	@status=0; $(ELAB_LINT) --top $(TOP) -f $< > $(OUT)/elab/$*.log 2>&1 || status=$$?; \
+	if [ $$status -ne 0 ] || grep -Eq '$(ELAB_ERROR_REGEX)' $(OUT)/elab/$*.log; then \
+	  cat $(OUT)/elab/$*.log; echo "elab-$*: failed (exit $$status), log in $(OUT)/elab/$*.log"; exit 1; \
+	fi
+
+# SIMULATION
+test:
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --timeout $(TIMEOUT) --build $(OUT)/tests $(T)
+
+test-unit:
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --timeout $(TIMEOUT) --build $(OUT)/tests unit
+
+test-top:
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --timeout $(TIMEOUT) --build $(OUT)/tests top
+
+# The long measurements print one TARGET line each, gathered here after the runs.
+targets:
+	@status=0; $(PYTHON) dv/run_tests.py --jobs $(JOBS) --timeout $(TARGET_TIMEOUT) --build $(OUT)/targets \
+	  --list targets.txt $(T) || status=$$?; \
+	grep -h '^TARGET ' $(OUT)/targets/*/*.log || echo "no TARGET line in $(OUT)/targets"; \
+	exit $$status
+
+# SYNTHESIS
+synth: rtl/$(TOP)_default.f $(SDC)
+	@rm -rf $(OUT)/synth
+	@mkdir -p $(OUT)/synth
+	@echo "synthesizing the default build at the slow corner, log in $(OUT)/synth/synth.log"
+	@status=0; $(SYNTH) $< $(TOP) $(SDC) $(OUT)/synth $(SYNTH_THREADS) $(SLOW_LIB) $(TECH_LEF) $(CELL_LEF) \
+	  > $(OUT)/synth/synth.log 2>&1 || status=$$?; \
+	if [ $$status -ne 0 ]; then tail -40 $(OUT)/synth/synth.log; echo "synth: failed (exit $$status)"; exit 1; fi
+	$(SYNTH_SUMMARY) $(OUT)/synth $(OUT)/synth/synth.log
+
+# HOUSEKEEPING
+check-tools:
+	@for command in $(firstword $(SIM)) $(firstword $(ELAB_LINT)) verilator slang $(PYTHON); do \
+	  command -v $$command > /dev/null || { echo "$$command is not installed" >&2; exit 1; }; \
+	done
+
+versions:
+	@$(TOOL_VERSIONS); verilator --version; slang --version; verible-verilog-format --version | head -1
+
+clean:
+	rm -rf $(OUT)
+
+# REGISTER FILE TRIPLICATION
+-include tools/tmr.mk
