@@ -402,8 +402,8 @@ module gdk_alloc
     $error("the allocator answers in two cycles");
   end
 
-  // The formal reader takes no implication or sequence, so the proofs state their
-  // own properties and these stay with simulation.
+  // The formal reader takes no implication or sequence, so these checks are left
+  // out when FORMAL is defined and serve simulation only.
 `ifndef FORMAL
   logic [OccW+1:0] occupancy_sum;
   always_comb begin

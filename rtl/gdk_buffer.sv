@@ -323,8 +323,8 @@ module gdk_buffer
     $error("buffer geometry: depth, banks and output lanes do not fit");
   end
 
-  // The formal reader takes no implication or sequence, so the proofs state their
-  // own properties and these stay with simulation.
+  // The formal reader takes no implication or sequence, so these checks are left
+  // out when FORMAL is defined and serve simulation only.
 `ifndef FORMAL
   assert property (@(posedge clk) disable iff (!rst_n)
       !discard |-> int'(stored) + int'(group_len) - int'(pop_count) <= CFG.depth);

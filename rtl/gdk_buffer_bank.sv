@@ -74,8 +74,8 @@ module gdk_buffer_bank #(
   assign rd_data = entry[rd_row];
 
   // ASSERTIONS
-  // The formal reader takes no implication or sequence, so the proofs state their
-  // own properties and these stay with simulation.
+  // The formal reader takes no implication or sequence, so these checks are left
+  // out when FORMAL is defined and serve simulation only.
 `ifndef FORMAL
   for (genvar first = 0; first < PORTS; first++) begin : g_port_checks
     for (genvar second = first + 1; second < PORTS; second++) begin : g_pair

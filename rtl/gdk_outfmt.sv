@@ -242,8 +242,8 @@ module gdk_outfmt
   assign rd_req.count = compose ? take : '0;
 
   // ASSERTIONS
-  // The formal reader takes no implication or sequence, so the proofs state their
-  // own properties and these stay with simulation.
+  // The formal reader takes no implication or sequence, so these checks are left
+  // out when FORMAL is defined and serve simulation only.
 `ifndef FORMAL
   // Packet starts the row must show, chained from the words left on the wire
   logic [MaxOutLanes-1:0] expected_sop;
