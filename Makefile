@@ -61,6 +61,7 @@ test-top:
 
 # The long measurements print one TARGET line each, gathered here after the runs.
 targets:
+	@rm -f $(OUT)/targets/*/*.log
 	@status=0; $(PYTHON) dv/run_tests.py --jobs $(JOBS) --timeout $(TARGET_TIMEOUT) --build $(OUT)/targets \
 	  --list targets.txt $(T) || status=$$?; \
 	grep -h '^TARGET ' $(OUT)/targets/*/*.log || echo "no TARGET line in $(OUT)/targets"; \

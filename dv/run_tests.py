@@ -67,7 +67,7 @@ def run_stem(top, seed, plusargs, filelist, default):
     stem = f"{top}_{seed}_{sanitize(test)}"
     if default is not None and filelist != default:
         prefix = os.path.commonprefix([filelist.stem, default.stem])
-        stem += "_" + sanitize(filelist.stem[len(prefix):] or filelist.stem)
+        stem += "_" + (sanitize(filelist.stem[len(prefix):]).strip("_") or sanitize(filelist.stem))
     return stem
 
 
