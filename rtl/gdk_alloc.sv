@@ -389,7 +389,11 @@ module gdk_alloc
       grant_start <= '0;
     end else begin
       for (int m = 0; m < MaxModules; m++) begin
-        occupancy[m] <= next_occupancy[m][outcome[m]];
+        unique case (outcome[m])
+          GRANT_FULL:      occupancy[m] <= next_occupancy[m][GRANT_FULL];
+          GRANT_TRUNCATED: occupancy[m] <= next_occupancy[m][GRANT_TRUNCATED];
+          default:         occupancy[m] <= next_occupancy[m][GRANT_NONE];
+        endcase
       end
       if (decide) begin
         grant_start <= (int'(grant_start) == Modules - 1) ? '0 : grant_start + 1'b1;
