@@ -1,0 +1,211 @@
+Gandaki-CONC architecture
+=========================
+
+The block runs on one 80 MHz clock, and a bunch crossing is two core cycles. The I2C pins are sampled in that clock through the synchronizer wrapper, and there is no second clock domain. Everything upstream of the shared buffer runs at the full input rate and never stalls. The buffer is the only place where data waits, and the allocator's truncation is the only flow control. The output lanes take one word each per crossing and never stall either. The ports and registers are specified in Gandaki-CONC interface.
+
+Units
+-----
+
+.. code-block:: text
+
+    36 lanes --> aligner --> calibrate --> select --> packer --> buffer --> formatter --> 12 lanes
+                                                        |  ^                   |
+                                                        v  |                   |
+                                                      allocator <---- drained words
+    fast commands --> timing --> crossing boundary, counters, soft resets to every unit
+    I2C --> I2C target --> register file (triplicated) --> configuration to every unit
+
+==========================  ==========================================  ==============================================================
+Unit                        Modules                                     Job
+==========================  ==========================================  ==============================================================
+Fast command and timing     ``gdk_timing``                              decodes the fast command, fixes the phase, keeps the crossing
+                                                                        id, bunch and orbit counters, issues the soft resets
+I2C target                  ``gdk_i2c_target``                          byte access to the register bus at the pin address
+Register file               ``gdk_regfile``, ``gdk_regfile_status``,    triplicated configuration with vote and refresh, staging,
+                            ``gdk_tmr_reg``, ``gdk_tmr_copy``           status, counters and snapshot
+Input aligner               ``gdk_aligner``, ``gdk_lane_align``         bit alignment, lock, latency, delay, crossing-id check
+Decompress and calibrate    ``gdk_calib``, ``gdk_cell_cal``,            decode, gain multiply, recompress, module sum
+                            ``gdk_sum``
+Threshold selector          ``gdk_select``                              threshold compare, mask, kept count
+Packer                      ``gdk_packer``, ``gdk_compact``,            two compaction pipelines and packet word assembly
+                            ``gdk_pack_words``
+Allocator                   ``gdk_alloc``                               reservations, pool, caps, rotating grant, occupancy
+Shared buffer               ``gdk_buffer``, ``gdk_buffer_bank``         circular word FIFO over banks of flops, the bank being the
+                                                                        memory wrapper
+Output formatter            ``gdk_outfmt``                              striping, idle and status words, buffer-reset flush and switch
+Synchronizers               ``gdk_reset_sync``, ``gdk_sync_2ff``        the only synchronizers in the design
+==========================  ==========================================  ==============================================================
+
+The package ``gdk_pkg`` holds the build configuration struct, the widths, the word formats, the structs passed between units and the constant functions for the number formats and the allocator limits. Every unit takes the configuration as the parameter ``CFG`` and its request and response structs as type parameters. The best-choice, super-trigger-cell and repeater paths are not built yet, and the packer packs every module in threshold mode.
+
+Build configurations
+--------------------
+
+The file list chooses the build. ``rtl/gdk_conc_minimal.f`` defines ``GDK_BUILD_MINIMAL``, and the package then selects ``GDK_CFG_MINIMAL`` instead of ``GDK_CFG_DEFAULT``. The limits ``T``, ``K`` and ``H`` are computed from the configuration by constant functions (``occupancy_limit``, ``drain_rows``, ``headroom``).
+
+=========  =======  =====  ===========  ============  =====  =====  ============  ===============
+Build      Modules  Cells  Input lanes  Output lanes  Banks  Depth  Largest       Optional modes
+                           per module                               packet
+=========  =======  =====  ===========  ============  =====  =====  ============  ===============
+default    3        48     12           12            12     384    21 words      all three
+minimal    3        48     12           12            12     384    21 words      none
+proof      2        12     3            4             4      16     6 words       none
+=========  =======  =====  ===========  ============  =====  =====  ============  ===============
+
+Only the allocator and the buffer are elaborated in the proof build. There ``T`` is 16 at every lane count and ``H`` is 18, 8, 5 and 4 for one to four lanes.
+
+Interfaces between units
+------------------------
+
+Every unit takes its crossing boundary from ``tick.first`` and from nothing else. We count cycles from ``a``, the cycle of ``aligned.valid``, which is always a ``tick.first`` cycle, and write ``v = a + 5`` for the cycle of ``sel.valid``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - Signal
+     - From, to
+     - Contents and timing
+   * - ``tick`` (``gdk_tick_t``)
+     - timing, every unit
+     - ``run``, ``first``, ``xid``, ``bunch``, ``orbit`` and one pulse per command, all registered. For a phase-fixing strobe in cycle ``s``, ``run`` is 1 from ``s + 1`` and ``first`` is 1 in ``s + 2``, ``s + 4`` and so on. A word taken in cycle ``c`` acts in ``c + 2``, where its pulse is high with ``first`` and the counters show their new values.
+   * - ``reg_req``, ``reg_rsp``
+     - I2C target, register file
+     - One-cycle byte requests. The read data come with ``reg_rsp.valid`` exactly one cycle after the request.
+   * - ``ctrl``, ``gain``, ``threshold``
+     - register file, every unit
+     - Voted values. The active enables, reservations, caps and lane count change in the cycle after ``buffer_apply``, and ``ref_latency`` at the end of the ``tick.link_reset`` cycle. ``gain`` and ``threshold`` change only as a ``tick.first`` cycle begins.
+   * - ``aligned`` (``gdk_aligned_t``)
+     - aligner, calibration
+     - ``valid`` in ``a``. The 36 words and the token hold in ``a`` and ``a + 1``. The token carries the aligned crossing counter, the module error flags, and the mode, mask, best-choice count and repeater period taken from ``ctrl`` in ``a - 1``.
+   * - ``cal`` (``gdk_cal_t``)
+     - calibration, selector
+     - Half 0 (lanes 0 to 5 of every module) in ``a + 3``, half 1 in ``a + 4``, with the token. ``sum`` holds the half-0 partial sum, then the whole module sum. Gains are read in ``a`` and ``a + 1``.
+   * - ``sel`` (``gdk_sel_t``)
+     - selector, packer
+     - ``valid`` in ``v``, all three modules hold in ``v`` and ``v + 1``. Keep mask, 48 codes, count, 24-bit sum and the token fields. All 144 thresholds are sampled in ``a + 3``.
+   * - ``alloc_req``
+     - packer, allocator
+     - In ``v + 1``, ``packet_words(count)`` for every module, enabled or not.
+   * - ``alloc_rsp``
+     - allocator, packer
+     - In ``v + 3``, exactly two cycles after the request. ``write``, ``truncate`` and ``error`` per module.
+   * - ``buf_wr`` (``gdk_buf_wr_t``)
+     - packer, buffer
+     - Modules 0 and 1 in ``v + 4`` (packets 0 and 1), module 2 in ``v + 5`` (packet 0). A packet is visible to the reader from the cycle after its write.
+   * - ``rd_req``, ``rd_rsp``
+     - formatter, buffer
+     - The formatter samples in every ``tick.first`` cycle. The registered response shows in cycle ``x + 1`` the buffer of cycle ``x``, so the row sampled in ``a + 10`` is popped in ``a + 11``.
+   * - ``out_word``, ``out_strobe``
+     - formatter, pins
+     - Two cycles after the sample, in ``a + 12`` for the row sampled in ``a + 10``.
+   * - ``drain``
+     - formatter, allocator
+     - Words per module of a row, with its ``out_strobe``. A request in cycle ``q`` sees the drains reported up to ``q - 1``.
+   * - ``flush``
+     - formatter, allocator
+     - Level, from the ``tick.buffer_reset`` cycle to the cycle after the sample of the switch row. The allocator holds the occupancy and the grant start at zero meanwhile.
+   * - ``discard``
+     - formatter, buffer
+     - Level, from the second cycle after the row that ends the finished packet is sampled, to the end of ``flush``.
+   * - ``buffer_apply``
+     - formatter, allocator and register file
+     - Pulse in the sample cycle of the switch row.
+   * - status structs
+     - every unit, register file
+     - Event pulses for the counters and sticky bits. ``alloc_status`` comes with the response and ``align_status`` with ``aligned.valid``, except ``xid_mismatch`` one cycle later and ``snap_valid`` in the cycle after ``tick.snapshot``. ``timing_status`` comes in the cycle after the strobe.
+   * - ``unlocked``, ``overflow``, ``config_error``
+     - top, register file, formatter
+     - Levels for the status word.
+
+Pipeline
+--------
+
+The aligner hands calibration all 36 words of a crossing in a ``tick.first`` cycle. Calibration takes the first half of every module in that cycle and the second half in the next, so 72 multipliers serve 144 cells. The module sum stays in carry-save form through calibration, and one 24-bit adder resolves it on the way into the selector. The kept count of half 0 is formed a cycle before that of half 1. The packer compacts modules 0 and 2 in pipeline A and module 1 in pipeline B, each a prefix count feeding a six-level log shifter at two levels a cycle, and forms the module-sum code in the first compaction cycle. The writes land in the cycle before and the cycle of a ``tick.first``, so modules 0 and 1 leave in the very next row.
+
+=======================  ==================================================================
+Cycle                    Step
+=======================  ==================================================================
+``a - 4`` or ``a - 3``   word that completes the candidate arrives
+``a - 2``                header search, lock decision, aligned crossing counter
+``a - 1``                delay line, crossing-id check
+``a``, ``a + 1``         ``aligned.valid``, decode and multiply half 0, then half 1
+``a + 3``, ``a + 4``     calibrated halves, thresholds sampled in ``a + 3``
+``a + 5``                ``sel.valid``, modules 0 and 1 enter compaction
+``a + 6``                module 2 enters compaction, allocation request
+``a + 8``                allocation response
+``a + 9``, ``a + 10``    buffer writes of modules 0 and 1, then of module 2
+``a + 10``               row sampled
+``a + 12``               ``out_strobe``, first words of modules 0 and 1
+``a + 14``               ``out_strobe``, first row that can carry module 2
+=======================  ==================================================================
+
+The built pipeline against the latency budget:
+
+==================================================================  ==========  ==========
+Stage                                                               Budget      Built
+==================================================================  ==========  ==========
+Lane input register, bit select, header check, delay line           2           3
+Wait for the fixed phase                                            0 to 1      0 to 1
+Decode, multiply, shift, recompress                                 3           3
+Select, kept count, sum, compaction, word assembly, allocation      5           6
+Buffer write, visible the next cycle                                1           1
+Buffer read, lane rotation, output register                         2           2
+Wait for the output slot                                            0 to 1      0
+Total                                                               13 to 15    15 to 16
+==================================================================  ==========  ==========
+
+The total meets the empty-buffer bound of 16 cycles when ``D`` equals the largest lane latency, and the full-buffer case adds at most 32 rows to it.
+
+Shared buffer
+-------------
+
+The buffer is a circular FIFO of 32-bit words over 12 banks. Word address ``x`` lives in bank ``x mod 12`` at row ``x / 12``, which gives 32 rows in the default build. Head and tail are kept as bank and row indices that advance with wrap, so no divider is needed. Every word is stored with its 2-bit module tag and a start-of-packet bit.
+
+We build the banks from flops. A write group holds up to two packets and 42 consecutive words, which puts up to four words into one bank in one cycle. An SRAM macro would need four write ports for that. The group is rotated by the tail's bank so that each bank receives its words in address order, and each entry selects among at most four inputs. The data flops of ``gdk_buffer_bank`` have no reset, because the head and tail say which words are valid.
+
+The read port returns up to 12 consecutive visible words from the head, one per bank, with their tags and start bits. A discard drops all stored words and the write group of that cycle at the end of the cycle, and the next response reports how many unstarted packets of each module were dropped.
+
+Triplicated registers
+---------------------
+
+Every writable register is held in three copies. The voted value drives the logic and is written back into all three copies in every cycle, so a single upset is repaired at the next clock edge. The three copies of a bit then have the same clock, reset and next value, and synthesis is free to merge them into one flop and reduce the voter to a wire. The RTL tests and an equivalence check would still pass, but an upset in silicon would stay until software rewrote the register.
+
+We therefore place every copy in its own wrapper (``gdk_tmr_copy``), instantiated with ``keep_hierarchy`` and ``dont_touch``, and hold its flops under ``keep``. Two checks run on the register file synthesized alone at the slow corner with the project constraints.
+
+- ``make tmr-check`` reads the gate-level netlist and fails unless each triplicated bit has three distinct flops, one per copy, with three distinct output nets that are read and meet in one cell. It also fails on a netlist it cannot parse, on zero registers found and on a bit count other than the one the register map gives.
+- ``make tmr-gate`` simulates the same netlist with the PDK cell models. The testbench forces one copy to a flipped value for exactly one rising edge, and checks that the voted value keeps the written value, that the copy is repaired and that ``Upsets`` counts every forced upset once. For ``Mask`` and ``RptPeriod`` it also writes the register in the cycle of the upset and checks that the write wins in all three copies. It reaches the copies by their instance names and needs the wrappers kept as modules.
+
+========================  ===========  =====  ==========
+Register group            Registers    Bits   Copy flops
+========================  ===========  =====  ==========
+Control                   11           49     147
+Per module (3 modules)    15           252    756
+Gains and thresholds      288          4896   14688
+Total                     314          5197   15591
+========================  ===========  =====  ==========
+
+The register file netlist holds 17,407 flops in 91,615 cells. All 5197 bits pass the copy check, and the gate-level run passes 199 checks over 24 forced upsets. Both checks were run against the faults they are meant for. With the keep attributes ignored, synthesis merges the copies into 6,947 flops in all and ``tmr-check`` fails on every bit. With the voter replaced by copy 0, ``tmr-check`` fails on 3142 bits and ``tmr-gate`` fails on every upset of copy 0. With the hierarchy flattened and only ``keep`` left on the flops, the copies survive and ``tmr-check`` passes, so the attribute on the flop is the one that holds the copies apart.
+
+Design decisions
+----------------
+
+We took these decisions while building the units.
+
+Aligned crossing counter
+  A counter reset with crossings in flight would give those crossings new ids if the packet id were taken from the local counter minus ``D``. The aligner therefore keeps its own aligned crossing counter, the id of the crossing leaving the delay line. It counts up by one during the ``D`` crossings after a counter reset and reaches 0 exactly with the first sender crossing after it. Packet ids and the crossing-id check both use it.
+
+Mismatch counts toward loss of lock
+  A lane that slips by a whole word keeps stepping headers, so header checks alone would never drop its lock. A crossing-id mismatch counts as a bad event in the next crossing, and such a lane relocks with its new latency after ``LockBad`` crossings without a link reset.
+
+Status rows and the switch
+  Status rows are counted from the chip reset only. A count restarted at every buffer reset would move the row positions under a receiver that keeps its framing. A buffer reset finishes the packet on the wire, and the staged settings take effect at the first status row after it, whose status word carries the new lane count and the ``applied`` flag.
+
+Headroom
+  ``H = K - 1`` covers the rows that drain a full buffer but not the three or four words of a truncating module that are decided and not yet seen drained. In the default build ``H`` is 32 and runs at the largest valid settings show no drop. In the proof build a valid configuration can drop. At four lanes with reservations 8 and 0 and both caps at 4, module 1 truncates in every crossing and always holds three words. When a 3-word packet of module 0 fills a status row ahead of module 1's word, that word leaves a row late and module 1's next truncated packet is dropped. A headroom of ``K + 4`` would cover the pipeline, at the cost of a stricter validity rule.
+
+Gains and thresholds
+  Calibration reads the gains in ``a`` and ``a + 1`` and the selector samples all thresholds in ``a + 3``. A threshold commit therefore applies one crossing earlier than a gain commit of the same cycle. The register file holds a gain or threshold commit until a cycle without ``tick.first``, so no crossing sees two values.
+
+Staged settings
+  ``ConfigError`` is computed from the staged enables, reservations, caps and lane count, and a read returns the staged value. Software can therefore check a setting before the buffer reset that applies it.

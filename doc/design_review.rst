@@ -1,0 +1,128 @@
+Design review
+=============
+
+The plan was reviewed before any design work by reviewers who had no part in it and worked concrete cases through it. A second review of the plan, and the design work itself, found further cases. Each row gives the failing case, its severity, the fix or the reason for none, and the test or make target that covers it. Unit tests are named ``<unit>/<test>`` and run by ``make test``, top-level tests are ``top/<test>`` and ``regs/<test>``, and the long runs in ``dv/top/targets.txt`` are run by ``make targets``.
+
+Review of the plan
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Reservations of 128/128/128 leave an empty pool. A module that fills its reservation exactly with a 21-word packet cannot place its next truncated packet, which is dropped. The same happens whenever the pool is below three headrooms or a cap is below one.
+     - serious
+     - Validity rule ``C[m] >= H`` and ``sum(R) + E * H <= T``, with the configuration error raised otherwise.
+     - ``top/dr1_invalid``, ``top/dr1_valid`` (10,000 crossings in ``make targets``), ``regs/config_error``, ``gdk_regfile/config``, ``gdk_bufpath/invalid``. The proof that no truncated packet is dropped under a valid configuration has not been run, because the formal flow is not built yet.
+   * - DR-2
+     - At one to three output lanes with three modules, the output drains less than one word per module per crossing, the buffer fills with one-word packets and packets are lost.
+     - serious
+     - Total limit ``T = min(depth, 33L - 5)``, and the validity rule rejects lane counts that cannot carry the enabled modules.
+     - ``top/dr2`` at 4 lanes with three modules, 2 lanes with one module (10,000 crossings each in ``make targets``), and 3 lanes with three modules and 1 lane with one module flagged invalid, ``top/lanes`` at 4 to 12 lanes, ``gdk_bufpath/lanes``.
+   * - DR-3
+     - With a reference latency per module, one slot carries different crossings of different modules, so packets leave out of crossing order.
+     - serious
+     - One chip-wide reference latency, and per-lane delays of 0 to 7 absorb the skew.
+     - ``top/latency_spread`` (pin latencies 0 to 7 over all 36 lanes, crossing order checked by the scoreboard).
+   * - DR-4
+     - A buffer reset in the middle of a 21-word packet on the wire cuts it, and the receiver frames idle words and the next packet as its tail.
+     - serious
+     - A start-of-packet bit with every word. The formatter finishes the started packet and discards the packets behind it.
+     - ``top/dr4``, ``top/reset_buffer`` (access in the first crossing after the reset), ``gdk_bufpath/resets``.
+   * - DR-5
+     - Reservations rewritten with 280 words buffered let a newly enabled module push the buffer past its depth and make two modules drop truncated packets.
+     - serious
+     - Enables, reservations, caps and lane count are staged and take effect together at the switch after a buffer reset, and every acceptance also checks the total against ``T``.
+     - ``top/dr5``, ``gdk_bufpath/writes``, ``regs/write_read``, assertions on the depth and on ``R + C`` in the allocator.
+   * - DR-6
+     - The best-choice sort needs about five stages and compaction three, so the first cycle budget did not add up, and the full-buffer wait was overstated by one crossing.
+     - serious
+     - Budget with a five-stage mode stage, at most 15 cycles, and a full-buffer wait of 32 crossings.
+     - ``top/target_latency`` in ``make targets`` (15 cycles with an empty buffer, 55 with a full one), ``make synth``. The best-choice mode is not built yet, so its latency is not measured.
+   * - DR-7
+     - A status word sent in the middle of a packet is taken as a data word, and every later packet is misframed.
+     - serious
+     - Status rows at fixed positions with a sync pattern. The receiver skips their first slot.
+     - The top-level collector frames by position and count alone in every top-level test, ``top/dr4``, ``top/lanes`` at 12 lanes with 21-word packets.
+   * - DR-8
+     - Changing the reference latency in mid-run emits one crossing twice with matching headers.
+     - minor
+     - The reference latency takes effect at a link reset only.
+     - ``top/dr8``, ``gdk_aligner/linkreset``.
+   * - DR-9
+     - A repeater packet has no length that the receiver can derive, so a mode change loses framing.
+     - minor
+     - Every packet whose truncation flag is clear is ``ceil((22 + 13 * count) / 32)`` words in every mode.
+     - The rule is in the specification. The optional modes are not built yet, so the mode-change test has not been written.
+   * - DR-10
+     - An off-phase fast-command strobe makes a one-cycle crossing and drops module 2's packet.
+     - minor
+     - The phase is fixed by the first strobe after reset. Later off-phase and missing strobes are counted and ignored.
+     - ``top/dr10``, ``gdk_timing/phase``, ``regs/counters_and_snapshot``.
+   * - DR-11
+     - The select stage holds a 25-operand sum, the sum code and a popcount in one cycle.
+     - minor
+     - The sum is carried in carry-save form and resolved in the select cycle, the sum code is formed in the packer's compaction cycles, and the first half's popcount starts a cycle early.
+     - ``make synth`` (the default build meets 80 MHz at the slow corner).
+
+Second review of the plan
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-12
+     - A counter reset zeroes the crossings still in flight to the aligner. The expected header jumps to the new count while the delayed words still carry the old one, so every lane mismatches, every cell is forced to zero and the packets carry wrong crossing ids.
+     - serious
+     - The aligner keeps its own aligned-crossing count, which clears exactly ``D`` crossings after the counter reset. Packet ids and header checks use it, and senders reset in the same crossing as the chip.
+     - ``gdk_aligner/creset``, ``top/reset_counter`` (counter reset with the buffer full).
+   * - DR-13
+     - The three copies of a triplicated register have the same clock, reset and next value, so synthesis may merge them and reduce the voter to a wire. No RTL test or equivalence check would notice.
+     - serious
+     - Every copy is its own preserved wrapper (``gdk_tmr_copy``) with keep attributes, and the synthesized netlist is checked for three flops per bit and simulated with forced upsets.
+     - ``make tmr-check`` (5197 bits, three distinct flops each), ``make tmr-gate``, ``regs/forced_upset``, ``top/upsets``. The check runs on the synthesized register file. The routed netlist has not been checked, because layout is not run yet.
+   * - DR-14
+     - A lane that repeats one word stays locked at the old delay, its headers mismatch by one crossing from then on, and its cells stay zero until a link reset.
+     - serious
+     - A crossing-id mismatch after the delay line counts as a bad header for loss of lock, so the lane searches again and relocks with its new latency by itself.
+     - ``gdk_aligner/slip``, ``top/slip_word``, ``top/relock_burst``.
+   * - DR-15
+     - A buffer reset restarts the status-row count and changes the lane count in the middle of a packet, so the receiver misframes.
+     - serious
+     - Status rows are counted from the chip reset only. The staged settings, the new lane count among them, take effect at the first status row after the started packet has ended, and that row's status word carries the new lane count and the ``applied`` flag.
+     - ``top/buffer_switch``, ``top/dr4``, ``gdk_bufpath/resets``.
+   * - DR-16
+     - A super-trigger-cell sum of four cells needs 20 bits, and the 4-bit exponent of the cell code cannot hold it, so a large deposit reads as zero.
+     - minor
+     - The sum is coded with a 5-bit exponent and a 3-bit mantissa with floor rounding, followed by the 2-bit index, in the 13-bit field whose position identifies the group.
+     - The rule is in the specification. The super-trigger-cell mode is not built yet, so it has no test.
+
+Found during design
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-17
+     - The decisions of a crossing see the words drained by the output only five crossings late, because each decision is made before its packet is written. A module without reservation that truncates behind a full buffer keeps adding one word per crossing for that long beyond the drain bound ``K``, so with a cap of exactly ``H = K - 1`` its truncated packets could be dropped under a valid configuration.
+     - serious
+     - None yet. In the default build the buffer cannot stay full enough for it: full packets fill at most ``T - E * H`` words, and truncating modules add fewer words per crossing than the lanes drain, so a word waits at most about 27 rows where 28 would be needed. The proof build (16 words, ``K`` of 5) has no such margin. The planned fix is a headroom of ``K + 4``, which changes the validity rule, and it is listed as a known issue.
+     - ``gdk_bufpath/headroom`` (a module with no reservation and a cap of ``H`` behind two saturated modules, 4,000 crossings, no drop), ``gdk_bufpath/edge``. Not covered in the proof build, because the formal flow is not built yet.

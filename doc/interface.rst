@@ -1,0 +1,541 @@
+Gandaki-CONC interface
+======================
+
+Gandaki-CONC takes the trigger cells of three calorimeter modules, 48 cells a module in every bunch crossing, and sends one packet per enabled module per crossing on one to twelve 32-bit output lanes. On the way the input lanes are aligned, each cell is calibrated and compared with its threshold, and the packets wait in a 384-word buffer that the three modules share under reservations and caps. The limits given below are the specification's.
+
+Ports
+-----
+
+There is one clock. Inputs are sampled and outputs change on its rising edge.
+
+================  =====  =========  ==========================================================
+Port              Dir    Width      Description
+================  =====  =========  ==========================================================
+``clk``           in     1          Core clock, 80 MHz, two cycles per bunch crossing
+``rst_n``         in     1          Chip reset, asynchronous, active low
+``i2c_addr``      in     7          I2C device address, static
+``i2c_scl``       in     1          I2C clock, asynchronous
+``i2c_sda``       in     1          I2C data, asynchronous
+``i2c_sda_low``   out    1          Pulls SDA low while asserted (open drain)
+``fc_word``       in     8          Fast-command word
+``fc_strobe``     in     1          Fast-command strobe, once per crossing
+``lane_word``     in     36 x 32    Input lane words, lane ``i`` belongs to module ``i / 12``
+``lane_valid``    in     36         One valid per input lane
+``out_word``      out    12 x 32    Output lane words, valid with ``out_strobe``
+``out_strobe``    out    1          High in the one cycle per crossing that carries an output row
+================  =====  =========  ==========================================================
+
+Crossings and counters
+----------------------
+
+A crossing lasts two core cycles, and the fast-command strobe marks its first cycle. We number the crossings at the pins from the first strobe after the block leaves reset. That strobe is in crossing 0, and crossing ``k`` begins ``2k`` cycles after it. Nothing but the I2C target works before that strobe.
+
+The first strobe fixes the phase, and only a chip reset releases it. Its word is decoded like any other. From then on a strobe is expected in the first cycle of every crossing. A strobe in a second cycle is ignored together with its word, and it is counted as a phase error. A crossing without a strobe is counted as a phase error too, and it acts as an idle command.
+
+Every crossing has a 5-bit local crossing id, a bunch number from 0 to 3563 and a 32-bit orbit number. They are zero in crossing 0 and advance once per crossing. Crossing 1 thus has crossing id 1 and bunch 1. The orbit number advances when the bunch number wraps to 0, and it wraps from ``0xFFFFFFFF`` to 0.
+
+Fast commands
+~~~~~~~~~~~~~
+
+A fast-command word is ``{code, ~code}``, the 4-bit code followed by its complement. A word sent with the strobe of crossing ``y`` acts at the start of crossing ``y + 1``, and at most one command acts in a crossing. A word that is not of this form, or whose code is not in the table, is ignored and counted as a fast-command error.
+
+====  ========  ==============  ===================================================================
+Code  Word      Command         Effect in crossing ``y + 1``
+====  ========  ==============  ===================================================================
+0     ``0x0F``  Idle            None
+1     ``0x1E``  Counter reset   Crossing id and bunch number are 0. The orbit number does not
+                                advance, even where the bunch number was 3563.
+2     ``0x2D``  Orbit reset     Orbit number is 0. Crossing id and bunch number advance as usual.
+3     ``0x3C``  Link reset      Every input lane drops its lock and the reference latency is
+                                applied, see `Link reset`_
+4     ``0x4B``  Buffer reset    Buffered packets are discarded and the staged settings are
+                                applied, see `Buffer reset`_
+5     ``0x5A``  Snapshot        Lane words and counters are copied, see `Snapshot`_
+====  ========  ==============  ===================================================================
+
+Resets
+~~~~~~
+
+``rst_n`` resets every flop of the block, the register file included. Its release is synchronized, and the block leaves reset two cycles after ``rst_n`` rises. While the block is in reset the I2C target acknowledges nothing and leaves SDA released, and ``out_strobe`` is low. A START on I2C or a strobe in the first cycle after reset is handled normally.
+
+The three soft resets each touch one part of the block. Apart from applying the reference latency and the staged settings, none of them changes a register, a counter or a status bit.
+
+=============  ================================================  ==============================================
+Reset          Clears                                            Keeps running
+=============  ================================================  ==============================================
+Counter reset  crossing id and bunch number                      input lanes, which keep their lock, and the
+                                                                 crossings in flight, which keep their ids
+Link reset     lock, bit offset, latency and delay of every      everything else. Packets carry the error flag
+               input lane. The reference latency is applied.     until the lanes have relocked.
+Buffer reset   every packet that has not started on the output   input path, counters, the packet already on
+               and every packet decided until the switch. The    the output, which finishes, and the status-row
+               staged settings are applied at the switch.        numbering
+=============  ================================================  ==============================================
+
+I2C target
+----------
+
+The target answers on the 7-bit address set by ``i2c_addr`` and turns each transfer into one-byte register accesses. Register addresses are 16 bits, sent high byte first. The target runs at standard mode, fast mode and fast-mode plus. It never stretches the clock. In the table ``S`` is a START, ``Sr`` a repeated START and ``P`` a STOP.
+
+============  ==================================================================  ==============================
+Transfer      On the bus                                                          Register accesses
+============  ==================================================================  ==============================
+Write         ``S``, address + W, address high, address low, ``n`` data bytes,    one write per data byte, at
+              ``P``                                                               ``addr``, ``addr + 1``, ...
+Read          ``S``, address + W, address high, address low, ``Sr``,              one read per data byte, at
+              address + R, ``n`` bytes from the target with an ACK after each     ``addr``, ``addr + 1``, ...
+              but the last and a NACK after the last, ``P``
+Current read  ``S``, address + R, ``n`` bytes as above, ``P``                     one read per data byte, from
+                                                                                  the address pointer
+============  ==================================================================  ==============================
+
+The address pointer is loaded when the low address byte has been acknowledged. It advances by one with each register access, wraps from ``0xFFFF`` to 0 and is kept between transfers. A current read therefore continues after the last byte written or read. A device address other than ``i2c_addr`` is not acknowledged, and the target then ignores the bus until the next START or STOP. A data byte written to the target's address is always acknowledged, whatever the register address.
+
+The write of a data byte is issued in the cycle in which ``i2c_sda_low`` is released at the end of that byte's ACK. We call this cycle the commit cycle of the write. The read of the first byte of a read transfer is issued in the cycle in which ``i2c_sda_low`` is asserted to acknowledge the device address. Each further read is issued when the target sees SCL rise in the controller's ACK, 8 or 9 cycles after the pin. No read is issued after a NACK, and ``n`` bytes on the bus cost ``n`` reads.
+
+Pin timing
+~~~~~~~~~~
+
+SCL and SDA pass through a two-flop synchronizer and a filter that passes a new level after five equal samples. START and STOP are taken from SDA two cycles later than SCL to let SDA change in the same cycle as the SCL falling edge.
+
+=====================================================  ==================================
+Quantity (80 MHz core clock)                           Value
+=====================================================  ==================================
+Pulse on SCL or SDA that is always suppressed          shorter than 4 cycles (50 ns)
+SCL high or low time that is always seen               5 cycles (62.5 ns) or longer
+Data set-up to SCL rising, needed by the target        3 cycles (37.5 ns)
+Data hold after SCL falling, needed by the target      0
+SCL falling at the pin to ``i2c_sda_low`` changing     8 or 9 cycles (100 to 112.5 ns)
+=====================================================  ==================================
+
+The target asserts ``i2c_sda_low`` only while it sees SCL low, and it holds each data bit and ACK until it sees the next falling edge.
+
+Bus errors
+~~~~~~~~~~
+
+A START or STOP in the middle of a byte ends the transfer. A byte cut this way is never written, and the address pointer keeps its value. A chip reset drops the transfer too. After a START the target expects a device address, and after a STOP it waits for the next START.
+
+Input lanes
+-----------
+
+Every lane carries one 32-bit word per crossing with its own valid, in either cycle of the crossing. A word belongs to the crossing in which it arrives. If a lane delivers two words in one crossing the later one is kept, and a crossing with no word is a missing word on that lane.
+
+========  ========  ================================================
+Bits      Field     Description
+========  ========  ================================================
+31:28     header    sender crossing id modulo 16
+27:21     code 0    energy code of cell ``4 * j``
+20:14     code 1    energy code of cell ``4 * j + 1``
+13:7      code 2    energy code of cell ``4 * j + 2``
+6:0       code 3    energy code of cell ``4 * j + 3``
+========  ========  ================================================
+
+Here ``j = i mod 12`` is the number of lane ``i`` within its module, and cells are numbered 0 to 47 within a module. A lane is a bit stream of such words, sent most significant bit first. Bit 0 of one word is followed by bit 31 of the next. The word boundary need not fall on the boundary of the lane words, and the block finds it itself.
+
+Every sender is expected to reset its crossing id with the same counter reset as the block. The sender's word of crossing ``n`` then carries the local crossing id of crossing ``n``, modulo 16.
+
+Header search
+~~~~~~~~~~~~~
+
+Every lane keeps its last three words, ``w0`` from the crossing that has just ended and ``w1`` and ``w2`` from the two before. For a bit offset ``o`` from 0 to 31 the candidate word is ``({w1, w0} >> o)[31:0]``, which holds the low ``o`` bits of ``w1`` followed by the high ``32 - o`` bits of ``w0``. At offset 0 the candidate is ``w0`` itself. The header at offset ``o``, bits 31:28 of the candidate, is good when
+
+- ``w0`` and ``w1`` were received, and ``w2`` too unless ``o`` is 0,
+- it equals one plus the header at the same offset one crossing earlier, modulo 16.
+
+All 32 offsets are tested in every crossing.
+
+Lock and loss of lock
+~~~~~~~~~~~~~~~~~~~~~
+
+A searching lane counts consecutive good headers at each offset. It locks when the count of an offset reaches ``LockGood``, to the lowest such offset if several reach it in the same crossing. With ``LockGood`` below 2 a lane can lock to a wrong offset whose header happens to step once, so we recommend 3 or more.
+
+A locked lane looks only at its own offset. A crossing adds one bad event when the header there is not good, and one more when the lane had a crossing-id mismatch in the crossing before. A crossing with no event returns the count to 0. The lane loses lock when the count reaches ``LockBad`` and searches again from the next crossing with all offset counts at 0. A value of 0 in ``LockGood`` or ``LockBad`` acts as 1.
+
+Latency and delay
+~~~~~~~~~~~~~~~~~
+
+At lock the lane's latency is ``λ = (x - h) mod 16``, where ``x`` is the local crossing id of ``w0`` and ``h`` is the header of the locked candidate. ``λ`` thus counts to the crossing in which the last bit of the sender's word arrives. A lane whose words arrive whole, the sender's crossing ``n`` in crossing ``n + p``, has ``λ = p``. A lane whose stream is slipped by some bits, with the header of the sender's crossing ``n`` in the word of crossing ``n + p``, has ``λ = p + 1``.
+
+The reference latency ``D`` is the ``RefLatency`` register as it stood at the last link reset or chip reset. Each lane is delayed by ``d = (D - λ) mod 16`` crossings, and ``d`` must lie between 0 and 7. A lane with ``d`` from 8 to 15 still locks, but it is out of range and is treated as unlocked. Its cells are zero, it does not show in ``LaneLock``, and its lock and loss are not counted. ``D`` should be the largest ``λ`` of all lanes, which requires all ``λ`` to lie within 7 of the largest. Every crossing by which ``D`` exceeds the largest ``λ`` adds two cycles of latency.
+
+After the delay every lane carries the same sender crossing. The sender's crossing ``n`` is handed on to calibration in the first cycle of crossing ``n + D + 2``, and we call that cycle the aligned cycle of crossing ``n``. A lane that locks on the words of crossing ``x`` contributes its cells from the crossing aligned in crossing ``x + 3 + d`` on. Its cells are zero before that.
+
+Packet crossing id
+~~~~~~~~~~~~~~~~~~
+
+The block keeps an aligned crossing counter, the crossing id of the words that leave the delay. Normally the crossing aligned in crossing ``k`` gets the local crossing id of crossing ``k - 2`` minus ``D``, modulo 32, which is the id of its sender crossing. In the ``D`` crossings that follow a counter reset the counter goes up by one instead, so it reaches 0 with the first sender crossing after the reset, and the crossings in flight keep consecutive ids. After a link reset the counter follows the new ``D`` from the next crossing on. The aligned crossing counter is the crossing id of every packet.
+
+Crossing-id check
+~~~~~~~~~~~~~~~~~
+
+A lane's word is used in a crossing when the lane is locked with its delay in range, the delayed header was good, and the delayed header equals the aligned crossing counter modulo 16. A locked lane whose delayed header was good but fails the last test has a crossing-id mismatch. The mismatch is counted in ``XidMismatch`` and counts as a bad event in the next crossing. A lane that slips by a whole word keeps good headers but mismatches in each crossing, so it loses lock after ``LockBad`` crossings and relocks with its new latency by itself.
+
+A word that is not used has its four codes forced to zero, and its module's packet of that crossing carries the error flag.
+
+Link reset
+~~~~~~~~~~
+
+Let a link reset act in crossing ``y``. All lanes drop its lock, offset, latency, delay and offset counts, and no loss of lock is counted. The new ``D`` is the ``RefLatency`` value committed before crossing ``y`` begins. The crossing aligned in crossing ``y + 1`` and all later ones have zero cells and the error flag on a lane until that lane has relocked. A clean lane locks on the words of crossing ``y + LockGood - 1``, unless a lower offset happens to step as often.
+
+A counter reset does not touch the lanes. A locked lane accepts the step of its header to 0 as good. A searching lane has no such exception, and its good-header count may restart. Note that a lane that locks within ``λ`` crossings after a counter reset measures its latency across the step. Its words then mismatch, and it relocks with the right latency after ``LockBad`` crossings.
+
+Snapshot
+~~~~~~~~
+
+A snapshot sent in crossing ``y`` copies, for each lane, the last raw word received up to the end of crossing ``y``, whatever the state of the lane. It also copies the crossing id, bunch and orbit numbers of crossing ``y + 1``, in which the command acts. The copies are held in the ``Snap`` registers until the next snapshot.
+
+Calibration and selection
+-------------------------
+
+The arithmetic below is exact, and a reference model must match it bit for bit. A right shift floors.
+
+=====================  ===================================================================================
+Quantity               Definition
+=====================  ===================================================================================
+Energy code            4-bit exponent ``e`` (bits 6:3) and 3-bit mantissa ``m`` (bits 2:0)
+Linear value           22 bits, ``16 * m`` for ``e = 0``, otherwise ``16 * (8 + m) * 2^(e - 1)``
+Gain                   12-bit unsigned, ``0x800`` is unity
+Calibrated value       ``min((linear * gain) >> 11, 2^22 - 1)``
+Recompressed code      code of ``calibrated >> 4`` with a 4-bit exponent, it never saturates
+Module sum             24-bit sum of ``calibrated >> 4`` over the unmasked cells of the module
+Module-sum code        code of the module sum with a 5-bit exponent and a 3-bit mantissa
+Threshold              22 bits per cell
+=====================  ===================================================================================
+
+A value ``v`` is coded with floor rounding as follows. For ``v`` below 8 the code is ``v``. Otherwise, with the leading one of ``v`` at bit ``b``, the exponent is ``b - 2`` and the mantissa is bits ``b - 1`` to ``b - 3`` of ``v``. For example, a module sum of 1000 gives the code ``0x3F``. At unity gain every code comes back unchanged.
+
+======  ======  ============  ================  =================
+Code    Gain    Linear value  Calibrated value  Recompressed code
+======  ======  ============  ================  =================
+0x05    0x800   80            80                0x05
+0x48    0x7FF   32768         32752             0x47
+0x48    0x801   32768         32784             0x48
+0x48    0xC00   32768         49152             0x4C
+0x20    0x900   1024          1152              0x21
+0x7F    0x001   3932160       1920              0x27
+0x7F    0xFFF   3932160       4194303           0x7F
+0x33    0x000   5632          0                 0x00
+======  ======  ============  ================  =================
+
+A cell is kept when its mask bit is clear and its calibrated value is at or above its threshold. A masked cell is never kept and adds nothing to the module sum. An unmasked cell below its threshold is not kept but still adds to the sum, which thus covers the whole unmasked module.
+
+Packets
+-------
+
+Every enabled module yields exactly one packet per crossing. A packet is a bit stream, most significant bit first. Stream bit ``s`` is bit ``31 - (s mod 32)`` of word ``floor(s / 32)``, and word 0 leaves first. The first word has this layout:
+
+=======  ===========  ===========================================================
+Bits     Field        Description
+=======  ===========  ===========================================================
+31:27    crossing id  aligned crossing counter of the crossing
+26       truncated    1 for the truncated packet
+25       error        lane error in this crossing, or an earlier drop
+24       spare        0
+23:16    sum code     module-sum code
+15:10    count        number of kept cells, 0 to 48
+9:0      field 0      first 10 bits of field 0, zero when the count is 0
+=======  ===========  ===========================================================
+
+Field ``f`` (0 to ``count - 1``) is 13 bits, the 6-bit cell address followed by the 7-bit recompressed code, and it starts at stream bit ``22 + 13 * f``. Field 0 thus takes bits 9:0 of word 0 and bits 31:29 of word 1. In threshold mode the fields are in ascending cell address. The bits after the last field are zero up to the end of the word.
+
+A packet whose truncation flag is clear takes ``ceil((22 + 13 * count) / 32)`` words, from 1 to 21, so a receiver frames the stream from the count alone.
+
+When a packet does not fit its module's allocation it is replaced by the truncated packet. That packet is one word with the layout above, the truncation flag set, the error flag as for a full packet, the sum code, the count of cells that were selected, and zeros in bits 9:0.
+
+The error flag is set when a word of the module was not used in this crossing (see `Crossing-id check`_). It is also set on the first packet of the module written after one of its truncated packets was dropped. A packet that is discarded or dropped again leaves that flag pending.
+
+Allocation
+----------
+
+Every packet's fate is decided before any of its words is written. The decision uses the active settings, which change only at the buffer switch: the module enables, the reservations ``R[m]``, the caps ``C[m]`` and the lane count ``L``. A lane count of 0 is taken as 1 and one above 12 as 12, and both raise a configuration error.
+
+The limits depend on ``L`` alone.
+
+- ``T = min(384, 33L - 5)`` is the most words the buffer may hold.
+- ``K`` is the fewest rows that carry ``T`` words when the first of them is a status row.
+- ``H = K - 1`` is the truncation headroom.
+- ``P = T - sum(R[m])`` over the enabled modules is the pool, and ``E`` is the number of enabled modules.
+
+=========  ============  ====  ====
+``L``      ``T``         K     H
+=========  ============  ====  ====
+1          28            32    31
+2          61            33    32
+3          94            33    32
+4          127           33    32
+5 to 11    ``33L - 5``   33    32
+12         384           33    32
+=========  ============  ====  ====
+
+Decision rule
+~~~~~~~~~~~~~
+
+The occupancy ``o[m]`` of module ``m`` counts the words decided for it and not yet drained to the output. Its pool use is ``u[m] = max(0, o[m] - R[m])``. ``U`` is the sum of ``u[m]`` over the enabled modules and ``O`` is the sum of ``o[m]`` over all modules.
+
+The three decisions of a crossing are taken in grant order ``s``, ``s + 1``, ``s + 2`` modulo 3. The start ``s`` is 0 for the crossing aligned in crossing 2, the first one after a chip reset, and for the first crossing decided after a buffer switch. It advances by one with each crossing that is decided, and a flushed crossing leaves it alone. For module ``m`` with a packet of ``w`` words, in grant order:
+
+1. A disabled module sends nothing and nothing is counted.
+2. During a buffer reset the packet is flushed (see `Buffer reset`_).
+3. The full packet is accepted when ``O + w <= T`` and either ``o[m] + w <= R[m]``, or both ``max(0, o[m] + w - R[m]) <= C[m] - H`` and ``U - u[m] + max(0, o[m] + w - R[m]) <= P - E * H``.
+4. Otherwise the truncated packet is accepted when ``O + 1 <= T`` and either ``o[m] + 1 <= R[m]``, or both ``max(0, o[m] + 1 - R[m]) <= C[m]`` and ``U - u[m] + max(0, o[m] + 1 - R[m]) <= P``.
+5. Otherwise the packet is dropped.
+
+The comparisons are signed, so a negative ``C[m] - H``, ``P`` or ``P - E * H`` rejects any packet that needs it. An accepted packet adds its words to ``o[m]`` before the next module in grant order is decided. Within a crossing the packets are written and sent in module order, whatever the grant order.
+
+In any configuration ``O`` stays within ``T`` and ``o[m]`` within ``R[m] + C[m]``. A module whose packet fits its reservation (``o[m] + w <= R[m]``) is never truncated while ``sum(R[m])`` is at most ``T``.
+
+Decision timing
+~~~~~~~~~~~~~~~
+
+We write ``r(n)`` for the first row that can carry the sender's crossing ``n``, which is row ``n + D + 6`` (see `Output rows`_). The decisions for crossing ``n`` see all decisions of earlier crossings. They see the words drained by the rows up to and including row ``r(n) - 4``, and none drained by row ``r(n) - 3`` or later.
+
+Validity and drops
+~~~~~~~~~~~~~~~~~~
+
+A configuration is valid when ``C[m] >= H`` for every enabled module, ``sum(R[m]) + E * H <= T`` over the enabled modules, and the lane count is between 1 and 12. Otherwise ``ConfigError`` says why. With the limits above a valid configuration needs at least ``E + 1`` lanes, so one lane carries no module at all. Reservations of 128, 128 and 128 are invalid, and so are three enabled modules on 3 lanes.
+
+A valid configuration is meant to make drops impossible. Note that the rule does not cover the three or four words of a truncating module that are decided but cannot yet be seen drained. In the default build, where ``H`` is 32, runs at the largest valid settings show no drop.
+
+A dropped packet is missing from the output. It is counted in ``Drops[m]``, it sets the sticky overflow status, and the module's next written packet carries the error flag.
+
+Output rows
+-----------
+
+In every crossing from crossing 2 on the block sends one row of output words, with ``out_strobe`` high in the first cycle of the crossing. Rows are numbered from the chip reset, and row ``i`` leaves in crossing ``i + 2``. Word ``k`` of the row goes on lane ``k`` for ``k < L``, and lanes ``L`` and above carry the idle word ``0x0000FC00``. The idle word has the count field 63, which no packet uses.
+
+Every row whose number is a multiple of 8 is a status row. Its lane 0 carries the status word, even in the middle of a packet, and the buffered words start at lane 1. The other lanes of a row take the buffered words in order, as many as there are lanes. A lane for which the buffer has no word carries the idle word. A packet is visible to the output only once all its words are in the buffer, so an idle word only ever appears where a packet's first word could. With an empty buffer the packets of modules 0 and 1 of the sender's crossing ``n`` can start in row ``r(n)`` and the packet of module 2 in row ``r(n) + 1``.
+
+=======  ============  ==============================================================
+Bits     Field         Description
+=======  ============  ==============================================================
+31:24    sync          ``0xBC``
+23:20    lanes         the active ``OutLanes`` value
+19       overflow      sticky overflow status, ``Status`` bit 1
+18       config error  configuration error status, ``Status`` bit 0
+17       unlocked      an enabled module has a lane that is not locked in range
+16       applied       1 in the switch row only
+15:10    count         62
+9:0      index         row number / 8, modulo 1024
+=======  ============  ==============================================================
+
+A receiver finds status rows by their position, checks the sync pattern and skips their lane 0.
+
+Buffer reset
+~~~~~~~~~~~~
+
+Let a buffer reset be sent in crossing ``y``. We call row ``y``, which leaves in crossing ``y + 2``, the reset row ``B``.
+
+- The packet that started before row ``B`` and still has words left is finished. Rows from ``B`` on carry its remaining words in the usual lanes and nothing else. Its length comes from its first word.
+- The switch row ``S`` is the first status row after ``B`` and after the row that carries the last word of the finished packet. Row ``S`` carries its status word with ``applied`` set and the new lane count, and idle words on the other lanes. Rows after ``S`` use the new lane count.
+- The staged enables, reservations, caps and lane count become active for the crossings with ``r(n) >= S + 3``, which are the first to appear after the switch. The occupancy is zero for them and the grant start is 0 for the first of them.
+- Every crossing with ``B + 2 <= r(n) <= S + 2`` is flushed, and its packets are counted in ``Discards[m]``.
+- Every other packet that had not started before row ``B`` is discarded from the buffer and counted in ``Discards[m]``. It has also been counted in ``Packets[m]`` or ``Truncations[m]`` at its decision.
+
+A buffer reset sent while the previous one is still under way moves ``B`` forward, and the switch waits for the first status row after it. The status rows keep their numbering through a buffer reset.
+
+Each packet of an enabled module thus ends in one way only: sent in full or truncated, dropped, flushed, or discarded from the buffer.
+
+Latency
+-------
+
+The sender's crossing ``n`` is aligned in crossing ``n + D + 2``. With an empty buffer its first word leaves with the ``out_strobe`` of crossing ``n + D + 8``, 12 cycles after the aligned cycle, and the packet of module 2 alone leaves two cycles later. The last input word of the crossing arrives in crossing ``n + D`` on a lane whose ``λ`` equals ``D``, and from it to the first output word the latency is:
+
+=========================================  ======
+Last input word                            Cycles
+=========================================  ======
+in the second cycle of its crossing        15
+in the first cycle of its crossing         16
+=========================================  ======
+
+Each crossing by which ``D`` exceeds the largest ``λ`` adds two cycles. With ``T`` words buffered a packet's first word has at most ``T - 1`` words ahead of it and ``K`` rows carry ``T`` words, so it leaves at most 32 rows (64 cycles) later than with an empty buffer.
+
+Registers
+---------
+
+Every access is one byte at a 16-bit address. A read returns the byte as it stands in the cycle of its read request, and a write takes effect at the end of its commit cycle. Registers wider than a byte are little-endian, with byte 0 at the lowest address. Bits above a register's width read as 0 and are ignored on write. All other addresses are unmapped. An access to it is acknowledged, a read returns 0 and a write is ignored. The C header ``sw/gdk_conc_regs.h`` gives every address, mask and shift.
+
+Access is ``RW``, ``RO``, ``W1C`` (write 1 to clear) or ``RL`` (read only, latched on the read of byte 0). Every ``RW`` register is held in three copies with a majority vote, and the copies are rewritten with the voted value in each cycle. Status bits, counters and the snapshot are single copies.
+
+===================  =====================  =====  ======  ============  ===============================================
+Address              Name                   Bytes  Access  Reset         Description
+===================  =====================  =====  ======  ============  ===============================================
+``0x0000``           ``ChipId``             1      RO      ``0x47``      Chip identifier
+``0x0001``           ``Revision``           1      RO      ``0x01``      Design revision
+``0x0002``           ``Build``              1      RO      build         Modes built, see the fields below
+``0x0010``           ``Enable``             1      RW      ``0x07``      Module enables, bit ``m``, staged
+``0x0011``           ``OutLanes``           1      RW      12            Output lane count ``L``, bits 3:0, staged
+``0x0012``           ``RefLatency``         1      RW      4             Reference latency ``D``, bits 3:0
+``0x0013``           ``LockGood``           1      RW      4             Good headers to lock, bits 3:0
+``0x0014``           ``LockBad``            1      RW      4             Bad events to lose lock, bits 3:0
+``0x0015``           ``Mode``               1      RW      ``0x00``      Mode of every module
+``0x0016``           ``BcCount``            1      RW      16            Best-choice count ``N``, bits 4:0
+``0x0017``           ``RptPeriod``          1      RW      1             Repeater period ``k`` in crossings
+``0x0020 + 2m``      ``Reservation[m]``     2      RW      64            ``R[m]``, 9 bits, staged
+``0x0028 + 2m``      ``Cap[m]``             2      RW      96            ``C[m]``, 9 bits, staged
+``0x0030 + 8m``      ``Mask[m]``            6      RW      0             Bit ``c`` masks cell ``c``
+``0x0100 + 2i``      ``Gain[i]``            2      RW      ``0x800``     Gain of cell ``i = 48m + c``, 12 bits
+``0x0400 + 4i``      ``Threshold[i]``       4      RW      ``0x3FFFFF``  Threshold of cell ``i``, 22 bits
+``0x0800``           ``Status``             1      W1C     ``0x00``      Status bits
+``0x0801``           ``ConfigError``        1      RO      ``0x00``      Configuration error causes
+``0x0802``           ``Upsets``             2      RL      0             Corrected upsets
+``0x0808``           ``LaneLock``           5      RL      0             Bit ``i`` set while lane ``i`` is locked in range
+``0x0810``           ``Xid``                1      RO      0             Live local crossing id, 5 bits
+``0x0812``           ``Bunch``              2      RL      0             Live bunch number, 12 bits
+``0x0814``           ``Orbit``              4      RL      0             Live orbit number
+``0x0818``           ``FcErrors``           2      RL      0             Invalid fast-command words
+``0x081A``           ``PhaseErrors``        2      RL      0             Missing or off-phase strobes
+``0x081C``           ``XidMismatch``        2      RL      0             Lane words with a crossing-id mismatch
+``0x0840 + 0x20m``   ``Packets[m]``         4      RL      0             Full packets accepted
+``0x0844 + 0x20m``   ``Truncations[m]``     4      RL      0             Truncated packets accepted
+``0x0848 + 0x20m``   ``Drops[m]``           2      RL      0             Truncated packets dropped
+``0x084A + 0x20m``   ``Discards[m]``        2      RL      0             Packets flushed or discarded by a buffer reset
+``0x084C + 0x20m``   ``LockLoss[m]``        2      RL      0             Lanes that lost lock
+``0x084E + 0x20m``   ``Relock[m]``          2      RL      0             Lanes that locked in range
+``0x0900 + 4i``      ``SnapWord[i]``        4      RL      0             Raw word of lane ``i``, 0 to 35
+``0x0990``           ``SnapBunch``          2      RL      0             Bunch number at the snapshot
+``0x0994``           ``SnapOrbit``          4      RL      0             Orbit number at the snapshot
+``0x0998``           ``SnapXid``            1      RO      0             Crossing id at the snapshot
+===================  =====================  =====  ======  ============  ===============================================
+
+``m`` runs from 0 to 2, ``c`` from 0 to 47 and ``i`` as stated.
+
+=================  ====  =================================================================
+Register           Bits  Field
+=================  ====  =================================================================
+``Build``          0     best-choice mode built
+``Build``          1     super-trigger-cell mode built
+``Build``          2     repeater mode built
+``Mode``           1:0   module 0, threshold 0, best choice 1, super trigger cell 2,
+                         repeater 3
+``Mode``           3:2   module 1
+``Mode``           5:4   module 2
+``Status``         0     configuration error, live, any bit of ``ConfigError``
+``Status``         1     buffer overflow, sticky, set by a drop
+``Status``         2     crossing phase fixed, live
+``Status``         3     lock lost, sticky, set when any lane loses lock
+``Status``         4     fast-command error, sticky, set by an invalid word or a phase error
+``ConfigError``    0     an enabled module has ``C[m] < H``
+``ConfigError``    1     ``sum(R[m]) + E * H > T`` over the enabled modules
+``ConfigError``    2     a module's mode is not built
+``ConfigError``    3     lane count outside 1 to 12
+``ConfigError``    4     best-choice count outside 1 to 16
+``ConfigError``    5     repeater period 0
+=================  ====  =================================================================
+
+``ConfigError`` bits 0, 1 and 3 are computed from the staged enables, lane count, reservations and caps, with ``T`` and ``H`` for the staged lane count, and software sees a bad setting before it applies it. ``ConfigError``, ``Status`` bit 0 and the status word follow a write two cycles after its commit cycle. ``Build`` reads ``0x07`` in the default build and ``0x00`` in the minimal build.
+
+Multi-byte registers
+~~~~~~~~~~~~~~~~~~~~
+
+A write to any byte but the highest of a multi-byte register goes into a shadow byte. The write of the highest byte commits the whole register in one cycle, from the shadow bytes and the byte written, and the logic never sees a half-written value. The highest byte of a threshold carries no bits, and writing it commits bytes 0 to 2 from the shadow. The shadow is shared by all registers and indexed by byte position, so the bytes of one register must be written without a lower byte of another register in between. The usual auto-increment write does that. The commit cycle of a multi-byte write is the commit cycle of its highest byte.
+
+A read of byte 0 of an ``RL`` register returns byte 0 of the current value and copies the whole value into a holding register. Reads of the higher bytes return the holding register, which keeps the bytes of one value together. The holding register is shared, so software reads byte 0 first and finishes one value before it starts the next. A value read in cycle ``t`` contains every event up to cycle ``t - 1``.
+
+Counters and status
+~~~~~~~~~~~~~~~~~~~
+
+The counters wrap and are cleared only by a chip reset. Each adds the number of events of a cycle. ``LockLoss[m]``, ``Relock[m]`` and ``XidMismatch`` count lanes, and each lock in range counts as a relock, the first lock after a chip or link reset included. ``Upsets`` adds, in each cycle, the number of triplicated registers whose copies disagree. A register that disagrees for one cycle counts once, three cycles later, and two registers upset in the same cycle count two. ``Xid``, ``Bunch`` and ``Orbit`` show the values of the crossing in which they are read.
+
+A sticky status bit is set in the cycle after its event. Writing 1 to it clears it and writing 0 leaves it.
+
+When a write applies
+~~~~~~~~~~~~~~~~~~~~
+
+Let ``t`` be the commit cycle of a write and ``a`` the aligned cycle of a crossing (see `Latency and delay`_). A read returns the written value from cycle ``t + 1`` on, for every register.
+
+====================================  ===================================================================
+Register                              A write applies to
+====================================  ===================================================================
+``Enable``, ``OutLanes``,             the next buffer switch whose row ``S`` has ``t`` before the
+``Reservation``, ``Cap``              first cycle of crossing ``S + 1``, and later writes wait for the
+                                      next buffer reset
+``RefLatency``                        the next link reset that acts in a crossing beginning after ``t``
+``LockGood``, ``LockBad``             every lane decision from cycle ``t + 1`` on
+``Mode``, ``BcCount``, ``RptPeriod``  every crossing with ``a >= t + 2``, every module included
+``Mask``                              every crossing with ``a >= t + 2``, for selection and the sum
+``Gain``                              every crossing with ``a >= t + 2``
+``Threshold``                         every crossing with ``a >= t``
+``Status``                            the end of cycle ``t``
+====================================  ===================================================================
+
+A crossing therefore never mixes two settings of a gain, threshold or mask. A read of a staged register returns the staged value, not the active one.
+
+Reset
+~~~~~
+
+A chip reset sets every register to its reset value, clears the counters, status bits and snapshot words, and clears the shadow and holding registers. After it, ``D`` is 4 until the first link reset.
+
+Modes not built yet
+-------------------
+
+The mode is chosen per module in ``Mode``. In this release only threshold mode is built, and a module whose ``Mode`` value is not threshold is packed as a threshold packet. The ``Build`` register still reads ``0x07`` in the default build. In the minimal build such a value also sets ``ConfigError`` bit 2.
+
+These rules are already fixed for the other modes.
+
+- Every packet whose truncation flag is clear takes ``ceil((22 + 13 * count) / 32)`` words in every mode, and its fields are 13 bits.
+- Best choice lists the first ``N`` (``BcCount``) of the top 16 cells of the module by recompressed code, the lower address first on ties, with count ``N``.
+- Super trigger cell has 12 fields, one per group of four cells of a lane word, and the position of a field identifies its group. A field carries the sum of the four calibrated values shifted right by 4, coded with a 5-bit exponent and a 3-bit mantissa with floor rounding, and the 2-bit index of the largest cell, the lowest on ties. The count is 12.
+- Repeater has 26 fields, which hold the 48 raw 7-bit codes packed in cell order, with count 26. It sends them every ``k``-th crossing (``RptPeriod``), and on the other crossings the module's packet has header, sum code and count zero.
+
+Concurrent requests
+-------------------
+
+Where two requests meet on one register or resource, the outcome is fixed as below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - Two fast commands
+     - Only one command is sent per crossing. Commands in consecutive crossings act in consecutive crossings, in the order sent, and none cancels another.
+   * - Link reset and snapshot in consecutive crossings, in either order
+     - The snapshot copies the raw words of the crossing that carried it, which a link reset does not touch.
+   * - Counter reset in crossing ``y`` and snapshot in crossing ``y + 1``
+     - ``SnapXid`` and ``SnapBunch`` are 1. With the snapshot in ``y`` and the counter reset in ``y + 1`` they hold the values of crossing ``y + 1``, before the reset acts.
+   * - Orbit reset in the crossing in which the bunch number wraps
+     - The orbit number is 0.
+   * - Counter reset in the crossing in which the bunch number would wrap
+     - The orbit number does not advance.
+   * - Counter reset with crossings in flight
+     - The crossings in flight keep their data and consecutive ids, and the first sender crossing after the reset has id 0.
+   * - Counter reset while a lane is locked or searching
+     - A locked lane keeps its lock. A searching lane may restart its count, and a lane that locks within ``λ`` crossings of the reset relocks after ``LockBad`` crossings.
+   * - Write of ``RefLatency`` and a link reset
+     - A write committed before the crossing in which the link reset acts is taken, a later one waits for the next link reset.
+   * - Write of a staged register and a buffer reset
+     - A write committed before the first cycle of crossing ``S + 1`` is taken at the switch row ``S``, a later one waits for the next buffer reset.
+   * - Buffer reset while a packet is on the output
+     - The started packet finishes, and the packets behind it are discarded.
+   * - Buffer reset and the rows around it
+     - The row before row ``B`` is sent as usual. From row ``B`` on no packet starts until the switch.
+   * - Buffer reset while another is under way
+     - ``B`` moves forward and the switch waits for the first status row after it.
+   * - Status row and a packet on the output
+     - The status word takes lane 0 and the packet continues on the next lane.
+   * - Packets of one crossing competing for the buffer
+     - They are decided in the rotating grant order, each seeing those ahead of it, and written in module order.
+   * - Buffer write and row sample in the same cycle
+     - A packet is visible from the cycle after its write, so the packets of modules 0 and 1 can join row ``r(n)`` and the packet of module 2 row ``r(n) + 1``.
+   * - Drain of a row and a decision
+     - The decisions for crossing ``n`` see the words drained by rows up to ``r(n) - 4`` only.
+   * - Gain, threshold or mask write while the data path reads it
+     - Every cell of a crossing sees either the old or the new value, by the rules of `When a write applies`_. A threshold write applies one crossing earlier than a gain write committed in the same cycle.
+   * - Two gain or threshold commits
+     - They must be at least two cycles apart. An I2C byte takes far longer, so they never meet.
+   * - Writes to the bytes of two multi-byte registers interleaved
+     - The shadow is shared, so a commit takes whatever the shadow holds. The order is the software's duty.
+   * - Reads of two ``RL`` registers interleaved
+     - The higher bytes return the value latched by the latest read of a byte 0.
+   * - Counter, live value or snapshot changing between the byte reads of one value
+     - The bytes belong to the value latched with byte 0.
+   * - Event and clearing write of a sticky status bit in the same cycle
+     - The event wins, and the bit stays set.
+   * - Upset in one copy of a triplicated register and a write to it in the same cycle
+     - The write wins in all three copies.
+   * - Upsets in two registers in the same cycle
+     - ``Upsets`` counts two.
+   * - I2C access in the crossing in which a soft reset acts
+     - The access is handled normally, and the register file is not reset.
+

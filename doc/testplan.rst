@@ -1,0 +1,216 @@
+Test plan
+=========
+
+Every unit has its own testbench, the whole chip is tested at its pins by two top-level testbenches, and the synthesized register file is checked for its triplication. Every run is self-checking on a fixed seed, prints ``TEST PASSED: <name> checks=<n>`` when it passes and fails on any mismatch, on an assertion or on its cycle watchdog. ``make test`` runs every line of every ``tests.txt`` under ``dv/``, ``make targets`` runs ``dv/top/targets.txt``, and ``make tmr-check`` and ``make tmr-gate`` run the netlist checks.
+
+Unit tests
+----------
+
+=====================  ==============================  ========================================================================
+Testbench              Runs                            What it covers
+=====================  ==============================  ========================================================================
+``gdk_timing``         commands, invalid, phase, wrap  every command, all 256 words against an independent decoder, off-phase
+                                                       and missing strobes, counter and orbit resets, bunch wrap into the orbit
+``gdk_i2c_target``     one per rate                    writes, bursts, reads with repeated start, wrong address, bus errors,
+                                                       spikes shorter than the filter, an access in the first cycle after reset
+``gdk_regfile``        reset to midreset               every register class, staging and apply, commit and latch rules, status
+                                                       and counters, config errors in both builds, forced upsets, a cycle-level
+                                                       model of the map
+``gdk_aligner``        lock to snapshot                lane model with latency, skew, bit slips, repeated words, corrupted
+                                                       headers and missing words, lock and loss, delay range, counter reset in
+                                                       flight, whole-word slip relock, link reset, snapshot
+``gdk_calib``          sweep, gaps                     all 128 codes with all 4096 gains against the full-width definition,
+                                                       saturation, module sums
+``gdk_select``         edges, masks, random            a cell at and one below its threshold, masks, counts 0 to 48, sums
+``gdk_compact``        random masks                    compaction of random, empty, full, alternating and single-bit masks
+``gdk_packer``         random, full                    every packet word against an independent packet builder, truncated
+                                                       packets, error flags, write-group timing
+``gdk_bufpath``        sizes to headroom               allocator, buffer and formatter against a row-exact model, every
+                                                       profile, lane counts, invalid settings, buffer resets in mid-packet,
+                                                       writes under traffic, the proof build
+=====================  ==============================  ========================================================================
+
+Top-level testbench
+-------------------
+
+The top-level testbench drives the pins of ``gdk_conc`` and checks every output row against a reference model written from the interface specification and the unit notes, without the RTL. It is class-based SystemVerilog and builds in the simulator and in Verilator 5.052. The top module is ``tb_top`` in ``dv/top/tb_top.sv``, the classes are in the package ``gdk_tb_pkg`` under ``dv/tb/``, and the file lists are ``dv/top/tb_top_default.f`` and ``dv/top/tb_top_minimal.f``.
+
+Testbench
+~~~~~~~~~
+
+Each run follows the same sequence. The chip is reset, the settings are written over I2C while no strobe is sent, so nothing is processed yet. The first strobe then fixes the phase, and a counter reset, a buffer reset and a link reset bring the senders, the staged settings and the reference latency into force. After the lanes have locked we wait for quiet crossings and start the comparison at a chosen crossing.
+
+The parts of the testbench are:
+
+- A crossing generator with the profiles quiet, Poisson (set mean of kept cells per module), burst, hot channel, saturated, flip (0 and 48 kept cells on alternate crossings) and threshold edge. A cell is kept or dropped by choosing its code against the lowest code that reaches its threshold with its gain.
+- A fast-command driver that sends one strobe per crossing. On request it sends an off-phase strobe with a command word, leaves a strobe out, or sends a word that is not of the form ``{code, ~code}``.
+- One lane model per input lane with a latency of 0 to 7 crossings at the pins, either phase, a bit slip, a corrupted header in a chosen crossing, and a repeated word that moves the lane one whole word later. The reference latency is set to the largest pin latency, which gives the slowest lane a delay of 0.
+- The I2C controller model, which writes and reads registers at the pin address. Bulk configuration runs the bus at 16 low and 8 high cycles, which is faster than any standard rate but inside the pin timing of the target, and the ``identity`` test runs it at the fast-mode plus rate.
+- A collector that reassembles packets from the output rows. It counts rows from the chip reset, takes every row whose number is a multiple of 8 as a status row, checks its sync pattern, count field and index, and skips its slot 0. It skips idle words where a packet can start and frames each packet by its count alone.
+- A reference model that builds the packet of every enabled module of every crossing bit for bit, from the codes, gains, thresholds and masks. It predicts the fate of each packet (full, truncated or dropped) with the allocator rule of the specification, including the rotating grant order, the headroom and the error flag after a drop.
+- A scoreboard that compares the packets in order, so exactly one packet per enabled module per crossing in crossing order is checked, with nothing lost or duplicated.
+
+Allocator checking
+^^^^^^^^^^^^^^^^^^
+
+The occupancy seen by the decisions of crossing ``n`` is rebuilt from the output stream. It holds every word of an earlier crossing that leaves in a row after ``r(n) - 4``, where ``r(n)`` is the first row that can carry crossing ``n``. A packet whose row follows a row with an idle slot was not visible before its own row, so it left in ``r(n)`` (``r(n) + 1`` for module 2). The first such packet fixes the offset between ``r(n)`` and ``n``, every later one must agree with it, and no packet may leave before its first possible row. Until an idle slot has been seen (at 3 lanes with three modules the buffer never empties) the decisions are not checked.
+
+The grant order starts at module 0 for the first request after a chip reset or a buffer switch. Because the first request after a chip reset cannot be seen at the pins, the scoreboard follows all three grant phases and drops a phase when a decision contradicts it. A decision that no phase explains is an error. After a switch row the phase is known exactly.
+
+With every decision the scoreboard also checks that the buffer holds at most ``T`` words and no enabled module more than ``R[m] + C[m]``. Under a valid configuration no packet may be dropped. Under an invalid one a missing packet is taken as dropped, and the next packet of that module may carry the error flag.
+
+Status rows and counters
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every status word must carry the sync pattern, the count 62 and the index ``row / 8``. While the comparison runs, its lane count must be the active lane count and its configuration error must follow the staged settings. The overflow bit must stay clear under a valid configuration, and the unlocked bit where no lane event has happened.
+
+At the end of a run the traffic goes quiet for 80 crossings, and every crossing older than 72 crossings must have left. Where no packet left the comparison since the chip reset, the module counters are then read over I2C. ``Truncations[m]`` must equal the truncated packets seen, ``Drops[m]`` must be 0, and ``Packets[m]`` must lie between the full packets seen before and after its read.
+
+Windows that are not exact
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+- Around a lane event (repeated word, bit slip, corrupted header, missing word) and a link reset, the crossings of the affected modules are checked by crossing id and framing only, because the crossing in which a lane becomes usable again is left to the aligner.
+- Around a change of gains or thresholds under traffic, each crossing must match either the old or the new settings.
+- After a buffer reset the started packet must finish, and every crossing decided before the switch row is missing. The first crossing after it is the one with ``r(n) = S + 3``.
+
+Running
+~~~~~~~
+
+Every line of ``dv/top/tests.txt`` is one run, ``tb_top <seed> +TEST=<name> [+plusargs]``, from the repository root with ``dv/top/tb_top_default.f`` or ``dv/top/tb_top_minimal.f``. A run prints ``TEST PASSED: <name> checks=<n>`` and ends, or fails with ``$error`` or ``$fatal``. A watchdog ends any run after 4,000,000 cycles. The plusarg ``+CROSSINGS=<n>`` sets the length of the main traffic phase (600 crossings by default). Runs marked ``random-init`` start ``gdk_conc`` from a random initial state, and the runs after the ``filelist`` line use the minimal build.
+
+The target runs and the long design-review runs are listed in ``dv/top/targets.txt``. Each target prints one line ``TARGET <name> value=<v> limit=<l> PASS|FAIL``.
+
+A run takes 10 to 20 seconds on an idle core, most of it in the I2C configuration. Saturated traffic simulates at about 1.8 seconds per 1,000 crossings and light traffic at about 0.5 seconds. All of ``tests.txt`` takes 3 to 5 minutes on 8 cores, and all of ``targets.txt`` about one minute.
+
+Tests
+~~~~~
+
+=====================  ==========================================================================  ===============================
+Test                   What it covers                                                              Finding or requirement
+=====================  ==========================================================================  ===============================
+``identity``           I2C at the fast-mode plus rate, chip id, revision, read back of a           I2C target, unmapped addresses
+                       reservation and a threshold, a write to an unmapped address is
+                       acknowledged and ignored
+``profiles``           Quiet, Poisson, burst, hot channel and saturated traffic at 12 lanes        Packet format, allocator rule
+``lanes``              Poisson and burst traffic at the lane count given by ``+LANES`` (3 to 13),  Lane counts, DR-2
+                       3 and 13 flagged as invalid
+``threshold_edge``     Every cell at its threshold or one code below, random gains and             Cell exactly at its threshold
+                       thresholds
+``gain_extremes``      Gains of 0, 0xFFF and unity, thresholds of 0 and full scale, saturation     Gains of zero and full scale
+                       of the calibrated value
+``masks``              Partial-module masks under Poisson and saturated traffic                    Masks, module sum
+``flip``               Module 0 at 48 cells every crossing while module 1 flips between 0 and 48   Corner case of the requirements
+``cell_write``         Single gains and thresholds rewritten under traffic, each crossing sees     Concurrent write and use
+                       either the old or the new value
+``relock_burst``       A lane repeats a word in the middle of a burst and relocks                  Lane relock in a burst
+``slip_word``          A lane one whole word late, a lane slipped by 7 bits, a corrupted header,   Relock without a link reset
+                       a missing word
+``latency_spread``     Pin latencies 0 to 7 over all 36 lanes with both phases, ``D`` = 7, so      DR-3, crossing order
+                       every delay from 0 to 7 is used
+``lane_range``         One lane out of delay range (``d`` = 8): its cells are zero, its module     Delay range, error flag
+                       carries the error flag, ``LaneLock`` and the status word show it
+``reset_counter``      Counter reset with the buffer full, I2C read right after it                 Counter reset in flight
+``reset_link``         Link reset under traffic, I2C read right after it                           Reset alone in mid-traffic
+``reset_buffer``       Buffer reset with saturated traffic at 4 lanes, I2C read right after it     Reset alone in mid-traffic
+``reset_chip``         Chip reset in mid-traffic, register read and new bring-up right after it    Reset alone in mid-traffic
+``dr1_invalid``        Reservations 128/128/128 raise the configuration error                      DR-1
+``dr1_valid``          Largest valid equal reservations (96) with three saturated modules, no      DR-1
+                       drop and no overflow status
+``dr2``                4 lanes with three saturated modules, 2 lanes with one module, 3 lanes      DR-2
+                       with three modules and 1 lane with one module flagged invalid
+``dr4``                Buffer resets while long packets are on 4 lanes                             DR-4, DR-7
+``dr5``                Enables, reservations, caps and lane count written under saturated          DR-5
+                       traffic, applied only at the switch
+``dr8``                Reference latency written under traffic, applied at the next link reset,    DR-8
+                       latency two cycles longer after it
+``dr10``               Off-phase strobes carrying commands, missing strobes and invalid words,     DR-10
+                       phase and fast-command error counters
+``buffer_switch``      Buffer reset with a new lane count, status rows keep their places and the   Second review, buffer reset
+                       switch row carries ``applied`` and the new count
+``snapshot``           Orbit reset, then three snapshots under traffic, lane words, crossing id    Fast commands, snapshot
+                       and bunch of each read back over I2C
+``config_errors``      Each cause of ``ConfigError`` in turn (cap below ``H``, reservations over    Configuration error status
+                       the limit, lane counts 0 and 13, ``N`` of 0 and 17, ``k`` of 0, and in
+                       the minimal build a mode that is not built), register and status word
+``upsets``             Twelve one-bit upsets in a gain, a threshold, the active enables and a      Forced upset under traffic
+                       mask, in every copy position, under Poisson traffic. ``Upsets`` counts
+                       12 and the registers read back as written.
+=====================  ==========================================================================  ===============================
+
+Targets
+~~~~~~~
+
+=====================  ==========================================================================  ===================
+Test                   Run                                                                         Limit
+=====================  ==========================================================================  ===================
+``target_truncation``  Poisson mean of 4 kept cells per module, 12 lanes, default buffer,          under 0.1 %
+                       100,000 crossings
+``target_fairness``    Three modules at 48 cells, reservations 96/96/96, 10,000 crossings          within 2 %
+``target_isolation``   Modules 0 and 1 saturated, module 2 inside its reservation of 120 words,    no truncation
+                       10,000 crossings
+``target_latency``     Lanes at pin latency 2 with ``D`` = 2 (delay 0), light traffic, then        16 cycles empty,
+                       saturated traffic until the buffer holds ``T - E * H`` words                80 cycles full
+=====================  ==========================================================================  ===================
+
+The same file holds the long runs that the design review asks for: ``dr1_valid`` and ``dr2`` at 4 lanes with three modules and at 2 lanes with one module, each over 10,000 crossings.
+
+Cover points
+~~~~~~~~~~~~
+
+Each run prints one line ``COVER <name> <hits>`` per cover point it hit. Over the runs of ``tests.txt`` every point below must be hit.
+
+========================================  ==========================================================
+Cover point                               Hit when
+========================================  ==========================================================
+``profile_<name>``                        A module's crossing is generated in that profile
+``lane_count_<L>``                        A status word carries lane count ``L`` (1 to 13)
+``module_<m>_full``, ``_truncated``       A full or truncated packet of module ``m`` matches
+``module_<m>_dropped``                    A packet of module ``m`` is missing under invalid settings
+``error_flag_after_drop``                 A packet without a lane error carries the error flag
+``truncation_grant_start_<s>``            A truncation decided in a crossing whose grant starts at
+                                          module ``s``
+``status_row_inside_packet``              A status row falls inside a packet
+``status_row_inside_21_word_packet``      The same, inside a packet of 48 cells
+``idle_at_packet_start``                  An idle word fills a slot
+``switch_row_applied``                    A status word carries ``applied``
+``lane_latency_<λ>_phase_<p>``            A lane sends at latency ``λ`` (0 to 7) in phase ``p``
+``lane_word_repeated``                    A lane repeats a word
+``lane_bit_slip``                         A lane sends with a bit slip
+``header_corrupted``                      A lane sends a corrupted header
+``command_<code>``                        A fast command other than idle is sent
+``command_invalid``                       A word that is not ``{code, ~code}`` is sent
+``strobe_off_phase``, ``strobe_missing``   A strobe is sent in phase 1 or left out
+``cell_at_threshold``                     A cell is sent at its threshold or one code below
+``gain_zero``, ``gain_full_scale``        A nonzero code meets a gain of 0 or 0xFFF
+``calibrated_saturated``                  A calibrated value saturates at ``2^22 - 1``
+``cell_masked``                           A nonzero code meets a masked cell
+========================================  ==========================================================
+
+Register and reset tests
+------------------------
+
+The register testbench (``dv/regs/tb_regs.sv``) drives the whole chip at its pins. It reaches the registers through the I2C controller model at fast-mode plus, sends a fast-command strobe in every second cycle, and feeds the 36 lanes from clean senders with a latency of 0 to 3 crossings and a random phase each. Its own crossing model counts crossing id, bunch and orbit from the phase-fixing strobe and the commands sent, and every expected value comes from that model or from the register map. An output monitor frames every row, checks that rows come every second cycle, that every eighth row is a status row with sync ``0xBC``, count 62 and a running index, and that lanes at or above ``L`` carry the idle word.
+
+Live values (``Xid``, ``Bunch``, ``Orbit``) are latched at an instant that the pins only show to within the synchronizer delay, so we accept the value of any crossing from two before to one after the acknowledge of the read address. Every other check is exact.
+
+=============================  ==================================================================================
+Test                           What it covers
+=============================  ==================================================================================
+``reset_values``               Identification and build bits, every control register, reservations, caps, masks, gains and thresholds of cells 0, 47, 48 and 143, status, counters and snapshot at reset, unmapped addresses read as zero and ignore writes, phase bit once strobes run
+``write_read``                 Every control register class written and read back, bits above a register's width, commit of cap, mask and threshold on the highest byte, unmapped writes between the bytes of a threshold, values after a chip reset, threshold and gain commits seen in the packet counts, staged enables, lane count and reservations read back at once and applied at the status row after a buffer reset
+``config_error``               Reservations of 128, caps of 31 and 32 on one module at every lane count from 2 to 12, lane counts 0 to 15 with three modules, one module at two lanes around ``T``, best-choice count and repeater period out of range, modes not built, several causes at once, and the status word flag, all against our own ``T`` and ``H``
+``first_cycle_after_reset``    No acknowledge and no output row in reset, then an I2C write and the phase-fixing strobe in the first cycle out of reset, then a counter, orbit, link and buffer reset, each followed by an I2C write in the first cycle of the crossing where it acts and a snapshot in that crossing, a staged lane count that misses one switch and takes the next, and packet framing after the switches
+``counters_and_snapshot``      Live crossing id, bunch and orbit after counter and orbit resets and across an orbit wrap, a bunch read latched across a counter reset, counter and orbit resets in the last bunch of an orbit, ``Packets`` growing by one a crossing, fast-command errors for seven invalid words, phase errors for missing and off-phase strobes whose words are not executed, sticky status bit clearing, packet framing under off-phase strobes, all 36 snapshot words with the snapshot bunch, orbit and crossing id, and a module with neither reservation nor cap whose drops set the overflow bit and status word flag, count in ``Drops`` and flag its next packet
+``forced_upset``               Three single-bit upsets of one copy of a triplicated register under traffic (best-choice count, a gain, a mask, a threshold, active enables, a staged cap, active lane count or mode), the upset counter advancing by one each time, every register reading its written value, and three packets per crossing with consecutive crossing ids throughout
+``lane_lock_status``           All 36 lanes locked after traffic starts, one quiet lane losing lock and relocking, the lock-lost status bit, the status word unlocked flag, every lane dropping at a link reset, a reference latency that takes effect only at the next link reset and puts every lane out of range, and the per-module relock and lock-loss counters
+=============================  ==================================================================================
+
+The runs are listed in ``dv/regs/tests.txt``. The default build runs every test, the minimal build runs ``reset_values``, ``write_read`` and ``config_error``, and the ``reset_values`` and ``first_cycle_after_reset`` runs also start once from a random initial state.
+
+Known gaps
+----------
+
+- The best-choice, super-trigger-cell and repeater modes are not built or modelled, so every test runs in threshold mode.
+- Line and branch coverage is not measured yet, and the cover points above are printed by each run but not yet summed over the suite by a make target.
+- The formal proofs on the allocator and buffer in the proof build are not written yet.
+- The netlist checks run on the synthesized register file. The routed netlist and the top-level netlist test are not run, because layout is not run yet.
