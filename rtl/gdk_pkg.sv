@@ -432,6 +432,12 @@ package gdk_pkg;
   endfunction
 
   // REGISTER MAP
+  // Address inside a register of the given byte count
+  function automatic logic register_hit(input logic [RegAddrW-1:0] address,
+                                        input logic [RegAddrW-1:0] base, input int unsigned bytes);
+    return (32'(address) >= 32'(base)) && (32'(address) < 32'(base) + bytes);
+  endfunction
+
   localparam logic [RegAddrW-1:0] RegChipId = 16'h0000;
   localparam logic [RegAddrW-1:0] RegRevision = 16'h0001;
   localparam logic [RegAddrW-1:0] RegBuild = 16'h0002;

@@ -71,11 +71,6 @@ module gdk_regfile
   assign address = reg_req.addr;
   assign wdata = reg_req.wdata;
 
-  function automatic logic in_range(input logic [RegAddrW-1:0] value,
-                                    input logic [RegAddrW-1:0] base, input int unsigned bytes);
-    return (32'(value) >= 32'(base)) && (32'(value) < 32'(base) + bytes);
-  endfunction
-
   logic [           2:0] reservation_offset;
   logic [           2:0] cap_offset;
   logic [           4:0] mask_offset;
@@ -99,12 +94,12 @@ module gdk_regfile
   assign gain_offset = 9'(address - RegGain);
   assign threshold_offset = 10'(address - RegThreshold);
 
-  assign reservation_hit = in_range(address, RegReservation, 2 * MaxModules);
-  assign cap_hit = in_range(address, RegCap, 2 * MaxModules);
+  assign reservation_hit = register_hit(address, RegReservation, 2 * MaxModules);
+  assign cap_hit = register_hit(address, RegCap, 2 * MaxModules);
   assign mask_byte = mask_offset[2:0];
-  assign mask_hit = in_range(address, RegMask, 8 * MaxModules) && (mask_byte < 3'd6);
-  assign gain_hit = in_range(address, RegGain, 2 * TotalCells);
-  assign threshold_hit = in_range(address, RegThreshold, 4 * TotalCells);
+  assign mask_hit = register_hit(address, RegMask, 8 * MaxModules) && (mask_byte < 3'd6);
+  assign gain_hit = register_hit(address, RegGain, 2 * TotalCells);
+  assign threshold_hit = register_hit(address, RegThreshold, 4 * TotalCells);
 
   assign reservation_module = reservation_offset[2:1];
   assign cap_module = cap_offset[2:1];

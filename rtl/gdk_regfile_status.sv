@@ -154,11 +154,6 @@ module gdk_regfile_status
   end
 
   // READ DECODE
-  function automatic logic in_range(input logic [RegAddrW-1:0] value,
-                                    input logic [RegAddrW-1:0] base, input int unsigned bytes);
-    return (32'(value) >= 32'(base)) && (32'(value) < 32'(base) + bytes);
-  endfunction
-
   logic             [       6:0] module_offset;
   logic             [       4:0] counter_offset;
   logic             [       7:0] snap_offset;
@@ -195,31 +190,31 @@ module gdk_regfile_status
     end else if (address == RegConfigError) begin
       item_latched = 1'b0;
       item_value   = ValueW'(config_error_bits);
-    end else if (in_range(address, RegUpsets, 2)) begin
+    end else if (register_hit(address, RegUpsets, 2)) begin
       item_value = ValueW'(upsets);
       item_byte  = 3'(address - RegUpsets);
-    end else if (in_range(address, RegLaneLock, 5)) begin
+    end else if (register_hit(address, RegLaneLock, 5)) begin
       item_value = ValueW'(align_status.lane_locked);
       item_byte  = 3'(address - RegLaneLock);
     end else if (address == RegXid) begin
       item_latched = 1'b0;
       item_value   = ValueW'(xid);
-    end else if (in_range(address, RegBunch, 2)) begin
+    end else if (register_hit(address, RegBunch, 2)) begin
       item_value = ValueW'(bunch);
       item_byte  = 3'(address - RegBunch);
-    end else if (in_range(address, RegOrbit, 4)) begin
+    end else if (register_hit(address, RegOrbit, 4)) begin
       item_value = ValueW'(orbit);
       item_byte  = 3'(address - RegOrbit);
-    end else if (in_range(address, RegFcErrors, 2)) begin
+    end else if (register_hit(address, RegFcErrors, 2)) begin
       item_value = ValueW'(fc_errors);
       item_byte  = 3'(address - RegFcErrors);
-    end else if (in_range(address, RegPhaseErrors, 2)) begin
+    end else if (register_hit(address, RegPhaseErrors, 2)) begin
       item_value = ValueW'(phase_errors);
       item_byte  = 3'(address - RegPhaseErrors);
-    end else if (in_range(address, RegXidMismatch, 2)) begin
+    end else if (register_hit(address, RegXidMismatch, 2)) begin
       item_value = ValueW'(xid_mismatches);
       item_byte  = 3'(address - RegXidMismatch);
-    end else if (in_range(address, RegModuleCounters, MaxModules * ModCntStride)) begin
+    end else if (register_hit(address, RegModuleCounters, MaxModules * ModCntStride)) begin
       if (counter_offset < 5'(ModCntTruncations)) begin
         item_value = ValueW'(counters.packets);
         item_byte  = 3'(counter_offset - 5'(ModCntPackets));
@@ -242,13 +237,13 @@ module gdk_regfile_status
         item_hit = 1'b0;
         item_latched = 1'b0;
       end
-    end else if (in_range(address, RegSnapWord, 4 * MaxLanes)) begin
+    end else if (register_hit(address, RegSnapWord, 4 * MaxLanes)) begin
       item_value = ValueW'(snap_read);
       item_byte  = {1'b0, snap_offset[1:0]};
-    end else if (in_range(address, RegSnapBunch, 2)) begin
+    end else if (register_hit(address, RegSnapBunch, 2)) begin
       item_value = ValueW'(snap_bunch);
       item_byte  = 3'(address - RegSnapBunch);
-    end else if (in_range(address, RegSnapOrbit, 4)) begin
+    end else if (register_hit(address, RegSnapOrbit, 4)) begin
       item_value = ValueW'(snap_orbit);
       item_byte  = 3'(address - RegSnapOrbit);
     end else if (address == RegSnapXid) begin
