@@ -56,7 +56,7 @@ Code  Word      Command         Effect in crossing ``y + 1``
 Resets
 ~~~~~~
 
-``rst_n`` resets every flop of the block, the register file included. Its release is synchronized, and the block leaves reset two cycles after ``rst_n`` rises. While the block is in reset the I2C target acknowledges nothing and leaves SDA released, and ``out_strobe`` is low. A START on I2C or a strobe in the first cycle after reset is handled normally.
+``rst_n`` resets every flop of the block, the register file included. Its release is synchronized, and the block leaves reset two cycles after ``rst_n`` rises. The block has one clock domain and ``rst_n`` is its only hardware reset, so no part of the block is ever in reset alone. While the block is in reset no port accepts a transfer. The I2C target acknowledges nothing and leaves SDA released, fast-command words and lane words are ignored, and ``out_strobe`` is low. A START on I2C or a strobe in the first cycle after reset is handled normally.
 
 The three soft resets each touch one part of the block. Apart from applying the reference latency and the staged settings, none of them changes a register, a counter or a status bit.
 
@@ -362,7 +362,7 @@ Each crossing by which ``D`` exceeds the largest ``λ`` adds two cycles. With ``
 Registers
 ---------
 
-Every access is one byte at a 16-bit address. A read returns the byte as it stands in the cycle of its read request, and a write takes effect at the end of its commit cycle. Registers wider than a byte are little-endian, with byte 0 at the lowest address. Bits above a register's width read as 0 and are ignored on write. All other addresses are unmapped. An access to it is acknowledged, a read returns 0 and a write is ignored. The C header ``sw/gdk_conc_regs.h`` gives every address, mask and shift.
+Every access is one byte at a 16-bit address. A read returns the byte as it stands in the cycle of its read request, and a write takes effect at the end of its commit cycle. Registers wider than a byte are little-endian, with byte 0 at the lowest address. Bits above a register's width read as 0 and are ignored on write. All other addresses are unmapped. An access to one of them is acknowledged, a read returns 0 and a write is ignored. The C header ``sw/gdk_conc_regs.h`` gives every address, mask and shift.
 
 Access is ``RW``, ``RO``, ``W1C`` (write 1 to clear) or ``RL`` (read only, latched on the read of byte 0). Every ``RW`` register is held in three copies with a majority vote, and the copies are rewritten with the voted value in each cycle. Status bits, counters and the snapshot are single copies.
 
