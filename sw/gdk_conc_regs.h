@@ -42,6 +42,15 @@
 #define GDK_BC_COUNT_MASK       0x1Fu
 #define GDK_RPT_PERIOD_MASK     0xFFu
 
+#define GDK_ENABLE_RESET        0x07u
+#define GDK_OUT_LANES_RESET     12u
+#define GDK_REF_LATENCY_RESET   4u
+#define GDK_LOCK_GOOD_RESET     4u
+#define GDK_LOCK_BAD_RESET      4u
+#define GDK_MODE_RESET          0x00u
+#define GDK_BC_COUNT_RESET      16u
+#define GDK_RPT_PERIOD_RESET    1u
+
 #define GDK_MODE_SHIFT(module)  (2u * (module))
 #define GDK_MODE_MASK(module)   (0x3u << GDK_MODE_SHIFT(module))
 #define GDK_MODE_THRESHOLD      0u
@@ -56,6 +65,8 @@
 #define GDK_RESERVATION_MASK    0x01FFu
 #define GDK_CAP_BYTES           2u
 #define GDK_CAP_MASK            0x01FFu
+#define GDK_RESERVATION_RESET   64u
+#define GDK_CAP_RESET           96u
 
 /* CELL SETTINGS */
 #define GDK_REG_MASK(module)    (0x0030u + 8u * (module))
@@ -70,6 +81,7 @@
 #define GDK_REG_THRESHOLD(cell) (0x0400u + 4u * (cell))
 #define GDK_THRESHOLD_BYTES     4u
 #define GDK_THRESHOLD_MASK      0x003FFFFFu
+#define GDK_THRESHOLD_RESET     0x003FFFFFu
 
 /* STATUS */
 #define GDK_REG_STATUS          0x0800u
