@@ -69,7 +69,7 @@ Review of the plan
      - The select stage holds a 25-operand sum, the sum code and a popcount in one cycle.
      - minor
      - The sum is carried in carry-save form and resolved in the select cycle, the sum code is formed in the packer's compaction cycles, and the first half's popcount starts a cycle early.
-     - ``make synth`` (the default build meets 80 MHz at the slow corner).
+     - ``make synth``. The layout estimate of the default build meets 80 MHz at the slow corner. The netlist before fan-out repair misses the clock in the best-choice network, and place and route has not been run.
 
 Second review of the plan
 -------------------------
