@@ -23,7 +23,6 @@ module gdk_aligner
 );
 
   localparam int unsigned Lanes = CFG.modules * CFG.lanes;
-  localparam int unsigned AgeDepth = 16;
 
   // CROSSING PHASE
   logic                second;
@@ -58,31 +57,31 @@ module gdk_aligner
   // LOCK THRESHOLDS
   // Registered so that the offset search starts from flops. A lock_good of 0 acts as 1,
   // and a lock_bad of 0 needs no mapping because a lane only compares it with a nonzero sum.
-  logic [3:0] good_before;
-  logic [3:0] bad_need;
+  logic [LockCountW-1:0] good_before;
+  logic [LockCountW-1:0] bad_need;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       good_before <= '0;
-      bad_need    <= 4'd1;
+      bad_need    <= LockCountW'(1);
     end else begin
-      good_before <= (ctrl.lock_good == '0) ? '0 : ctrl.lock_good - 4'd1;
+      good_before <= (ctrl.lock_good == '0) ? '0 : ctrl.lock_good - LockCountW'(1);
       bad_need    <= ctrl.lock_bad;
     end
   end
 
   // ALIGNED CROSSING COUNTER
-  logic [AgeDepth-1:0] counter_reset_age;
-  logic [AgeDepth-1:0] below_latency;
-  logic                reset_in_flight;
-  logic [    XidW-1:0] aligned_xid;
+  logic [ResetAgeDepth-1:0] counter_reset_age;
+  logic [ResetAgeDepth-1:0] below_latency;
+  logic                     reset_in_flight;
+  logic [         XidW-1:0] aligned_xid;
 
-  logic [AgeDepth-1:0] at_latency;
-  logic                aligned_restart;
-  logic                first_aligned;  // no crossing aligned since the chip reset
+  logic [ResetAgeDepth-1:0] at_latency;
+  logic                     aligned_restart;
+  logic                     first_aligned;  // no crossing aligned since the chip reset
 
   always_comb begin
-    for (int k = 0; k < AgeDepth; k++) begin
+    for (int k = 0; k < ResetAgeDepth; k++) begin
       below_latency[k] = (k < int'(ref_latency));
       at_latency[k]    = (k == int'(ref_latency));
     end
@@ -98,7 +97,7 @@ module gdk_aligner
       aligned_xid       <= '0;
       aligned_restart   <= 1'b0;
     end else if (tick.first) begin
-      counter_reset_age <= {counter_reset_age[AgeDepth-2:0], tick.counter_reset};
+      counter_reset_age <= {counter_reset_age[ResetAgeDepth-2:0], tick.counter_reset};
       aligned_restart   <= |(counter_reset_age & at_latency);
       if (reset_in_flight) begin
         aligned_xid <= aligned_xid + XidW'(1);
@@ -153,10 +152,10 @@ module gdk_aligner
   end
 
   // MODULE ERRORS AND COUNTS
-  logic [MaxModules-1:0]      module_error;
-  logic [MaxModules-1:0][3:0] gained_count;
-  logic [MaxModules-1:0][3:0] lost_count;
-  logic [           5:0]      mismatch_count;
+  logic [    MaxModules-1:0]                       module_error;
+  logic [    MaxModules-1:0][ModuleLaneCountW-1:0] gained_count;
+  logic [    MaxModules-1:0][ModuleLaneCountW-1:0] lost_count;
+  logic [ChipLaneCountW-1:0]                       mismatch_count;
 
   always_comb begin
     module_error = '0;
@@ -164,15 +163,15 @@ module gdk_aligner
     lost_count   = '0;
     for (int lane = 0; lane < int'(Lanes); lane++) begin
       module_error[lane/CFG.lanes] |= !usable[lane];
-      gained_count[lane/CFG.lanes] += 4'(gained[lane]);
-      lost_count[lane/CFG.lanes] += 4'(lost[lane]);
+      gained_count[lane/CFG.lanes] += ModuleLaneCountW'(gained[lane]);
+      lost_count[lane/CFG.lanes] += ModuleLaneCountW'(lost[lane]);
     end
   end
 
   always_comb begin
     mismatch_count = '0;
     for (int lane = 0; lane < MaxLanes; lane++) begin
-      mismatch_count += 6'(mismatch[lane]);
+      mismatch_count += ChipLaneCountW'(mismatch[lane]);
     end
   end
 
@@ -219,25 +218,42 @@ module gdk_aligner
 
   // ASSERTIONS
   initial begin
-    assert (Lanes <= MaxLanes && CFG.modules <= MaxModules);
+    build_fits_ports : assert (Lanes <= MaxLanes && CFG.modules <= MaxModules);
   end
 
+  aligned_with_first :
   assert property (@(posedge clk) disable iff (!rst_n) aligned.valid |-> tick.first);
+
+  phases_apart :
   assert property (@(posedge clk) disable iff (!rst_n) tick.first |-> !second);
+
+  aligned_after_second :
   assert property (@(posedge clk) disable iff (!rst_n) second |=> aligned.valid);
+
+  words_hold :
   assert property (@(posedge clk) disable iff (!rst_n) aligned.valid |=> $stable(aligned.word));
+
+  token_holds :
   assert property (@(posedge clk) disable iff (!rst_n) aligned.valid |=> $stable(aligned.token));
+
+  snapshot_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) status.snap_valid |=> !status.snap_valid);
 
   for (genvar lane = 0; lane < MaxLanes; lane++) begin : g_check
     if (lane < Lanes) begin : g_used
+      unused_lane_flags_error :
       assert property (@(posedge clk) disable iff (!rst_n)
           aligned.valid && !usable_held[lane] |-> aligned.token.error[lane/CFG.lanes]);
+
+      unused_lane_codes_zero :
       assert property (@(posedge clk) disable iff (!rst_n)
           aligned.valid && !usable_held[lane] |->
           aligned.word[lane][WordW-LaneHdrW-1:0] == '0);
+
+      header_matches_xid :
       assert property (@(posedge clk) disable iff (!rst_n)
-          aligned.valid |-> aligned.word[lane][WordW-1-:LaneHdrW] == aligned.token.xid[LaneHdrW-1:0]);
+          aligned.valid |->
+          aligned.word[lane][WordW-1-:LaneHdrW] == aligned.token.xid[LaneHdrW-1:0]);
     end
   end
 

@@ -6,11 +6,11 @@ module gdk_conc
 ) (
     input  logic                              clk,
     input  logic                              rst_n,
-    input  logic [            6:0]            i2c_addr,
+    input  logic [   I2cAddrW-1:0]            i2c_addr,
     input  logic                              i2c_scl,
     input  logic                              i2c_sda,
     output logic                              i2c_sda_low,
-    input  logic [            7:0]            fc_word,
+    input  logic [    FcWordW-1:0]            fc_word,
     input  logic                              fc_strobe,
     input  logic [   MaxLanes-1:0][WordW-1:0] lane_word,
     input  logic [   MaxLanes-1:0]            lane_valid,

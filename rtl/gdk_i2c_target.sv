@@ -5,22 +5,25 @@ module gdk_i2c_target
     parameter type req_t = gdk_reg_req_t,
     parameter type rsp_t = gdk_reg_rsp_t
 ) (
-    input  logic       clk,
-    input  logic       rst_n,
-    input  logic [6:0] dev_addr,
-    input  logic       scl,
-    input  logic       sda,
-    output logic       sda_low,
-    output req_t       reg_req,
-    input  rsp_t       reg_rsp
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic [I2cAddrW-1:0] dev_addr,
+    input  logic                scl,
+    input  logic                sda,
+    output logic                sda_low,
+    output req_t                reg_req,
+    input  rsp_t                reg_rsp
 );
 
   localparam int unsigned FilterSamples = 5;  // 50 ns spikes give at most four samples
   localparam int unsigned FilterCountW = $clog2(FilterSamples);
+  localparam int unsigned Lines = 2;
   localparam int unsigned SclLine = 0;
   localparam int unsigned SdaLine = 1;
-  localparam logic [3:0] LastDataBit = 4'd8;
-  localparam logic [3:0] AckBit = 4'd9;
+  localparam int unsigned BitCountW = 4;
+  localparam int unsigned BitIndexW = $clog2(RegDataW);
+  localparam logic [BitCountW-1:0] LastDataBit = 4'd8;
+  localparam logic [BitCountW-1:0] AckBit = 4'd9;
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -32,10 +35,10 @@ module gdk_i2c_target
   } state_e;
 
   // PIN SYNCHRONIZERS
-  logic [1:0] line_sync;
+  logic [Lines-1:0] line_sync;
 
   gdk_sync_2ff #(
-      .WIDTH(2),
+      .WIDTH(Lines),
       .RESET_VALUE(2'b11)
   ) u_sync (
       .clk(clk),
@@ -45,15 +48,15 @@ module gdk_i2c_target
   );
 
   // SPIKE FILTER
-  logic [1:0]                   line_level;
-  logic [1:0][FilterCountW-1:0] line_count;
+  logic [Lines-1:0]                   line_level;
+  logic [Lines-1:0][FilterCountW-1:0] line_count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_level <= '1;
       line_count <= '0;
     end else begin
-      for (int line = 0; line < 2; line++) begin
+      for (int line = 0; line < Lines; line++) begin
         if (line_sync[line] == line_level[line]) begin
           line_count[line] <= '0;
         end else if (line_count[line] == FilterCountW'(FilterSamples - 1)) begin
@@ -95,19 +98,19 @@ module gdk_i2c_target
   assign stop_seen  = scl_high && !sda_history[2] && sda_history[1];
 
   // BYTE ENGINE
-  state_e                state;
-  logic   [         3:0] bit_count;  // SCL rising edges in this byte, the ninth is the ACK
-  logic   [         7:0] shift;
-  logic   [         7:0] tx_byte;
-  logic   [         7:0] addr_high;
-  logic   [RegAddrW-1:0] pointer;
-  logic                  read_pending;  // response due in this cycle
-  logic                  controller_ack;
+  state_e                 state;
+  logic   [BitCountW-1:0] bit_count;  // SCL rising edges in this byte, the ninth is the ACK
+  logic   [ RegDataW-1:0] shift;
+  logic   [ RegDataW-1:0] tx_byte;
+  logic   [ RegDataW-1:0] addr_high;
+  logic   [ RegAddrW-1:0] pointer;
+  logic                   read_pending;  // response due in this cycle
+  logic                   controller_ack;
 
-  logic                  device_match;
-  logic                  device_read;
+  logic                   device_match;
+  logic                   device_read;
 
-  assign device_match = (shift[7:1] == dev_addr);
+  assign device_match = (shift[RegDataW-1:1] == dev_addr);
   assign device_read  = shift[0];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -141,7 +144,7 @@ module gdk_i2c_target
       end else if (state != ST_IDLE && scl_rise) begin
         // Sample data or the controller ACK
         if (bit_count < LastDataBit) begin
-          shift     <= {shift[6:0], line_level[SdaLine]};
+          shift     <= {shift[RegDataW-2:0], line_level[SdaLine]};
           bit_count <= bit_count + 1'b1;
         end else if (bit_count == LastDataBit) begin
           bit_count <= AckBit;
@@ -179,7 +182,7 @@ module gdk_i2c_target
                 state <= ST_IDLE;
               end else if (device_read) begin
                 state   <= ST_READ;
-                sda_low <= !tx_byte[7];
+                sda_low <= !tx_byte[RegDataW-1];
               end else begin
                 state <= ST_ADDR_HIGH;
               end
@@ -201,7 +204,7 @@ module gdk_i2c_target
             end
             ST_READ: begin
               if (controller_ack) begin
-                sda_low <= !tx_byte[7];
+                sda_low <= !tx_byte[RegDataW-1];
               end else begin
                 state <= ST_IDLE;
               end
@@ -209,19 +212,30 @@ module gdk_i2c_target
             default: state <= ST_IDLE;
           endcase
         end else if (state == ST_READ && bit_count != '0) begin
-          sda_low <= !tx_byte[3'(7-bit_count)];
+          sda_low <= !tx_byte[BitIndexW'(RegDataW-1-bit_count)];
         end
       end
     end
   end
 
   // ASSERTIONS
+  sda_driven_with_scl_low :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(sda_low) |-> !line_level[SclLine]);
+
+  sda_released_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) state == ST_IDLE |-> !sda_low);
+
+  request_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) reg_req.valid |=> !reg_req.valid);
+
+  read_answered :
   assert property (@(posedge clk) disable iff (!rst_n)
       reg_req.valid && !reg_req.write |=> reg_rsp.valid);
+
+  response_expected :
   assert property (@(posedge clk) disable iff (!rst_n) reg_rsp.valid |-> read_pending);
+
+  bit_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) bit_count <= AckBit);
 
 endmodule

@@ -12,9 +12,9 @@ module gdk_lane_align
     input logic link_reset,  // with first
     input logic [LaneHdrW-1:0] word_xid,  // crossing of the newest word, mod 16
     input logic [LaneHdrW-1:0] ref_latency,
-    input logic [3:0] good_before,  // count an offset needs before its locking header
-    input logic [3:0] bad_need,  // bad events that lose lock
-    input logic [15:0] counter_reset_age,  // bit k: counter reset k crossings before word_xid
+    input logic [LockCountW-1:0] good_before,  // count an offset needs before its locking header
+    input logic [LockCountW-1:0] bad_need,  // bad events that lose lock
+    input logic [ResetAgeDepth-1:0] counter_reset_age,  // bit k: reset k crossings before word_xid
     input logic [LaneHdrW-1:0] expected_header,  // aligned crossing mod 16, second cycle
     input logic [WordW-1:0] lane_word,
     input logic lane_valid,
@@ -316,10 +316,19 @@ module gdk_lane_align
   assign aligned_word = usable ? picked_word : {expected_header, {(WordW - LaneHdrW) {1'b0}}};
 
   // ASSERTIONS
+  locked_delay_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) locked |-> delay <= LaneHdrW'(MaxDelay));
+
+  phases_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(first && second));
+
+  events_in_second :
   assert property (@(posedge clk) disable iff (!rst_n) (gained || lost) |-> second);
+
+  gain_or_loss :
   assert property (@(posedge clk) disable iff (!rst_n) !(gained && lost));
+
+  locked_offset_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
       (first && state == LANE_LOCKED && !link_reset) |-> offset_next == offset);
 

@@ -36,7 +36,7 @@ module gdk_outfmt
   // PACKET LENGTH TABLE
   localparam int unsigned Lanes = CFG.out_lanes;
   localparam int unsigned CountCodes = 2 ** CountW;
-  localparam int unsigned TruncatedBit = WordW - 6;  // header truncation flag
+  localparam int unsigned TruncatedBit = WordW - XidW - 1;  // header truncation flag
   localparam int unsigned CountLsb = WordW - PrefixW;
 
   typedef logic [CountCodes-1:0][LenW-1:0] length_table_t;
@@ -63,17 +63,17 @@ module gdk_outfmt
     FMT_APPLY
   } fmt_state_e;
 
-  fmt_state_e                  state;
-  logic                        compose;  // cycle after a sample cycle
-  logic                        status_row;
-  logic       [           2:0] row_phase;
-  logic       [           9:0] status_index;
-  logic       [           9:0] row_status_index;
-  logic       [      LenW-1:0] remaining;  // words left of the packet on the wire
-  logic                        sample;
-  logic       [LaneCountW-1:0] lanes;
-  logic       [LaneCountW-1:0] row_lanes;
-  logic       [LaneCountW-1:0] slots;  // lanes left for buffered words
+  fmt_state_e                            state;
+  logic                                  compose;  // cycle after a sample cycle
+  logic                                  status_row;
+  logic       [$clog2(StatusPeriod)-1:0] row_phase;
+  logic       [        StatusIndexW-1:0] status_index;
+  logic       [        StatusIndexW-1:0] row_status_index;
+  logic       [                LenW-1:0] remaining;  // words left of the packet on the wire
+  logic                                  sample;
+  logic       [          LaneCountW-1:0] lanes;
+  logic       [          LaneCountW-1:0] row_lanes;
+  logic       [          LaneCountW-1:0] slots;  // lanes left for buffered words
 
   assign sample = tick.run && tick.first;
   assign buffer_apply = sample && state == FMT_DISCARD && row_phase == '0 && !tick.buffer_reset;

@@ -43,7 +43,7 @@ package gdk_pkg;
       repeater: 1'b0
   };
 
-  // Allocator and buffer only; 12 cells keep every packet within 6 words
+  // Allocator and buffer only, with 12 cells to keep every packet within 6 words
   // Eight lanes bring H down to 7, so both modules fit a valid setting in 16 words.
   localparam gdk_cfg_t GDK_CFG_PROOF = '{
       modules: 2,
@@ -81,6 +81,7 @@ package gdk_pkg;
   localparam int unsigned WordW = 32;
   localparam int unsigned XidW = 5;
   localparam int unsigned LaneHdrW = 4;
+  localparam int unsigned FracW = 4;  // fraction bits of a linear value
   localparam int unsigned CodeW = 7;
   localparam int unsigned ExpW = 4;
   localparam int unsigned MantW = 3;
@@ -102,6 +103,15 @@ package gdk_pkg;
   localparam int unsigned OrbitW = 32;
   localparam int unsigned RegAddrW = 16;
   localparam int unsigned RegDataW = 8;
+  localparam int unsigned I2cAddrW = 7;
+  localparam int unsigned FcCodeW = 4;
+  localparam int unsigned FcWordW = 2 * FcCodeW;
+  localparam int unsigned LockCountW = 4;
+  localparam int unsigned ModuleLaneCountW = $clog2(LanesPerModule + 1);
+  localparam int unsigned ChipLaneCountW = $clog2(MaxLanes + 1);
+  localparam int unsigned ModeCodeW = 2;
+  localparam int unsigned SyncW = 8;
+  localparam int unsigned StatusIndexW = 10;
 
   localparam int unsigned BunchesPerOrbit = 3564;
   localparam int unsigned GainUnity = 'h800;
@@ -110,6 +120,7 @@ package gdk_pkg;
   localparam int unsigned DrainBoundRows = 33;  // rows of the full-buffer latency bound
   localparam int unsigned AllocLatency = 2;  // request to response, cycles
   localparam int unsigned HeadroomRows = 4;  // rows between a decision and the drain it sees
+  localparam int unsigned ResetAgeDepth = 1 << LaneHdrW;  // crossings a counter reset is tracked
 
   // FIXED-LENGTH MODES
   localparam int unsigned MaxBcCount = 16;
@@ -123,7 +134,7 @@ package gdk_pkg;
 
   // FAST COMMANDS
   // A command word is {code, ~code}, so any single-bit error breaks the pair.
-  typedef enum logic [3:0] {
+  typedef enum logic [FcCodeW-1:0] {
     FC_IDLE          = 4'h0,
     FC_COUNTER_RESET = 4'h1,
     FC_ORBIT_RESET   = 4'h2,
@@ -133,7 +144,7 @@ package gdk_pkg;
   } gdk_fc_e;
 
   // MODES
-  typedef enum logic [1:0] {
+  typedef enum logic [ModeCodeW-1:0] {
     MODE_THRESHOLD   = 2'd0,
     MODE_BEST_CHOICE = 2'd1,
     MODE_SUPER_CELL  = 2'd2,
@@ -143,7 +154,7 @@ package gdk_pkg;
   // OUTPUT WORDS
   localparam logic [CountW-1:0] IdleCount = 6'd63;
   localparam logic [CountW-1:0] StatusCount = 6'd62;
-  localparam logic [7:0] StatusSync = 8'hBC;
+  localparam logic [SyncW-1:0] StatusSync = 8'hBC;
   localparam logic [WordW-1:0] IdleWord = {16'h0000, IdleCount, 10'd0};
 
   // Packet header byte
@@ -156,14 +167,14 @@ package gdk_pkg;
 
   // Status word, slot 0 of every eighth row
   typedef struct packed {
-    logic [7:0]            sync;
-    logic [LaneCountW-1:0] lanes;
-    logic                  overflow;
-    logic                  config_error;
-    logic                  unlocked;
-    logic                  applied;
-    logic [CountW-1:0]     count;
-    logic [9:0]            index;
+    logic [SyncW-1:0]        sync;
+    logic [LaneCountW-1:0]   lanes;
+    logic                    overflow;
+    logic                    config_error;
+    logic                    unlocked;
+    logic                    applied;
+    logic [CountW-1:0]       count;
+    logic [StatusIndexW-1:0] index;
   } gdk_status_word_t;
 
   // TIMING
@@ -205,8 +216,8 @@ package gdk_pkg;
     logic [MaxModules-1:0][OccW-1:0]     reservation;  // applied at the buffer switch
     logic [MaxModules-1:0][OccW-1:0]     cap;          // applied at the buffer switch
     logic [LaneHdrW-1:0]                 ref_latency;  // applied at a link reset
-    logic [3:0]                          lock_good;
-    logic [3:0]                          lock_bad;
+    logic [LockCountW-1:0]               lock_good;
+    logic [LockCountW-1:0]               lock_bad;
     gdk_mode_e [MaxModules-1:0]          mode;         // threshold where a mode is not built
     logic [MaxModules-1:0][MaxCells-1:0] mask;
     logic [BcCountW-1:0]                 bc_count;
@@ -231,12 +242,12 @@ package gdk_pkg;
   } gdk_aligned_t;
 
   typedef struct packed {
-    logic [MaxLanes-1:0]            lane_locked;
-    logic [MaxModules-1:0][3:0]     lock_loss;     // lanes that lost lock, pulse per crossing
-    logic [MaxModules-1:0][3:0]     relock;        // lanes that locked, pulse per crossing
-    logic [5:0]                     xid_mismatch;  // lanes with a mismatched header
-    logic                           snap_valid;
-    logic [MaxLanes-1:0][WordW-1:0] snap_word;
+    logic [MaxLanes-1:0]                         lane_locked;
+    logic [MaxModules-1:0][ModuleLaneCountW-1:0] lock_loss;     // lanes that lost lock, pulse
+    logic [MaxModules-1:0][ModuleLaneCountW-1:0] relock;        // lanes that locked, pulse
+    logic [ChipLaneCountW-1:0]                   xid_mismatch;  // lanes with a mismatched header
+    logic                                        snap_valid;
+    logic [MaxLanes-1:0][WordW-1:0]              snap_word;
   } gdk_align_status_t;
 
   // CALIBRATED HALF CROSSING
@@ -346,16 +357,16 @@ package gdk_pkg;
     end else begin
       value = LinW'({1'b1, m}) << (e - 1);
     end
-    return value << 4;
+    return value << FracW;
   endfunction
 
   // Floor-rounded float of an 18-bit value with a 4-bit exponent
-  function automatic logic [CodeW-1:0] compress_code(input logic [17:0] value);
+  function automatic logic [CodeW-1:0] compress_code(input logic [CalW-FracW-1:0] value);
     logic [CodeW-1:0] code;
     logic found;
     code  = CodeW'(value);
     found = 1'b0;
-    for (int bit_index = 17; bit_index >= 3; bit_index--) begin
+    for (int bit_index = CalW - FracW - 1; bit_index >= MantW; bit_index--) begin
       if (value[bit_index] && !found) begin
         code  = {ExpW'(bit_index - 2), value[bit_index-1-:MantW]};
         found = 1'b1;
@@ -370,7 +381,7 @@ package gdk_pkg;
     logic found;
     code  = SumCodeW'(value);
     found = 1'b0;
-    for (int bit_index = SumW - 1; bit_index >= 3; bit_index--) begin
+    for (int bit_index = SumW - 1; bit_index >= MantW; bit_index--) begin
       if (value[bit_index] && !found) begin
         code  = {5'(bit_index - 2), value[bit_index-1-:MantW]};
         found = 1'b1;
@@ -379,7 +390,7 @@ package gdk_pkg;
     return code;
   endfunction
 
-  // Mode built in the given configuration; threshold mode always is
+  // Mode built in the given configuration, where threshold mode always is
   // Only the option flags of the configuration matter here
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic mode_built(input gdk_cfg_t cfg, input gdk_mode_e mode);
@@ -533,7 +544,7 @@ package gdk_pkg;
   localparam int unsigned ModCntStride = 'h20;
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam logic [7:0] ChipIdValue = 8'h47;
-  localparam logic [7:0] RevisionValue = 8'h01;
+  localparam logic [RegDataW-1:0] ChipIdValue = 8'h47;
+  localparam logic [RegDataW-1:0] RevisionValue = 8'h01;
 
 endpackage

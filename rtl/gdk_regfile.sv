@@ -32,21 +32,22 @@ module gdk_regfile
 
   localparam int unsigned ShadowBytes = 5;
   localparam int unsigned CellIndexW = 8;
-  localparam int unsigned ModeW = 2 * MaxModules;
+  localparam int unsigned ModeW = ModeCodeW * MaxModules;
   localparam int unsigned ControlRegs = 11 + 5 * MaxModules;
   localparam int unsigned UpsetGroups = 1 + 2 * MaxModules;
   localparam int unsigned GroupCountW = 6;
   localparam int unsigned UpsetSumW = 9;
   localparam int unsigned LaneCounts = 2 ** LaneCountW;
+  localparam logic [2:0] LastMaskByte = 3'(MaxCells / RegDataW - 1);
 
   localparam logic [MaxModules-1:0] EnableReset = '1;
   localparam logic [LaneCountW-1:0] OutLanesReset = 4'd12;
   localparam logic [LaneHdrW-1:0] RefLatencyReset = 4'd4;
-  localparam logic [3:0] LockGoodReset = 4'd4;
-  localparam logic [3:0] LockBadReset = 4'd4;
+  localparam logic [LockCountW-1:0] LockGoodReset = 4'd4;
+  localparam logic [LockCountW-1:0] LockBadReset = 4'd4;
   localparam logic [ModeW-1:0] ModeReset = '0;
-  localparam logic [4:0] BcCountReset = 5'd16;
-  localparam logic [7:0] RptPeriodReset = 8'd1;
+  localparam logic [BcCountW-1:0] BcCountReset = 5'd16;
+  localparam logic [RptPeriodW-1:0] RptPeriodReset = 8'd1;
   localparam logic [OccW-1:0] ReservationReset = 9'd64;
   localparam logic [OccW-1:0] CapReset = 9'd96;
   localparam logic [GainW-1:0] GainReset = GainW'(GainUnity);
@@ -96,7 +97,7 @@ module gdk_regfile
   assign reservation_hit = register_hit(address, RegReservation, 2 * MaxModules);
   assign cap_hit = register_hit(address, RegCap, 2 * MaxModules);
   assign mask_byte = mask_offset[2:0];
-  assign mask_hit = register_hit(address, RegMask, 8 * MaxModules) && (mask_byte < 3'd6);
+  assign mask_hit = register_hit(address, RegMask, 8 * MaxModules) && (mask_byte <= LastMaskByte);
   assign gain_hit = register_hit(address, RegGain, 2 * TotalCells);
   assign threshold_hit = register_hit(address, RegThreshold, 4 * TotalCells);
 
@@ -128,7 +129,7 @@ module gdk_regfile
         shadow_write = 1'b1;
         shadow_byte  = {1'b0, threshold_offset[1:0]};
       end
-      if (mask_hit && (mask_byte != 3'd5)) begin
+      if (mask_hit && (mask_byte != LastMaskByte)) begin
         shadow_write = 1'b1;
         shadow_byte  = mask_byte;
       end
@@ -155,11 +156,11 @@ module gdk_regfile
   logic [ LaneCountW-1:0]               out_lanes_active;
   logic [   LaneHdrW-1:0]               ref_latency_staged;
   logic [   LaneHdrW-1:0]               ref_latency_active;
-  logic [            3:0]               lock_good;
-  logic [            3:0]               lock_bad;
+  logic [ LockCountW-1:0]               lock_good;
+  logic [ LockCountW-1:0]               lock_bad;
   logic [      ModeW-1:0]               mode;
-  logic [            4:0]               bc_count;
-  logic [            7:0]               rpt_period;
+  logic [   BcCountW-1:0]               bc_count;
+  logic [ RptPeriodW-1:0]               rpt_period;
   logic [ MaxModules-1:0][    OccW-1:0] reservation_staged;
   logic [ MaxModules-1:0][    OccW-1:0] reservation_active;
   logic [ MaxModules-1:0][    OccW-1:0] cap_staged;
@@ -240,25 +241,25 @@ module gdk_regfile
   );
 
   gdk_tmr_reg #(
-      .WIDTH(4),
+      .WIDTH(LockCountW),
       .RESET_VALUE(LockGoodReset)
   ) u_lock_good (
       .clk(clk),
       .rst_n(rst_n),
       .load(write_request && (address == RegLockGood)),
-      .load_value(wdata[3:0]),
+      .load_value(wdata[LockCountW-1:0]),
       .value(lock_good),
       .upset(control_upset[6])
   );
 
   gdk_tmr_reg #(
-      .WIDTH(4),
+      .WIDTH(LockCountW),
       .RESET_VALUE(LockBadReset)
   ) u_lock_bad (
       .clk(clk),
       .rst_n(rst_n),
       .load(write_request && (address == RegLockBad)),
-      .load_value(wdata[3:0]),
+      .load_value(wdata[LockCountW-1:0]),
       .value(lock_bad),
       .upset(control_upset[7])
   );
@@ -276,19 +277,19 @@ module gdk_regfile
   );
 
   gdk_tmr_reg #(
-      .WIDTH(5),
+      .WIDTH(BcCountW),
       .RESET_VALUE(BcCountReset)
   ) u_bc_count (
       .clk(clk),
       .rst_n(rst_n),
       .load(write_request && (address == RegBcCount)),
-      .load_value(wdata[4:0]),
+      .load_value(wdata[BcCountW-1:0]),
       .value(bc_count),
       .upset(control_upset[9])
   );
 
   gdk_tmr_reg #(
-      .WIDTH(8),
+      .WIDTH(RptPeriodW),
       .RESET_VALUE(RptPeriodReset)
   ) u_rpt_period (
       .clk(clk),
@@ -354,7 +355,7 @@ module gdk_regfile
     ) u_mask (
         .clk(clk),
         .rst_n(rst_n),
-        .load(write_request && mask_hit && (mask_byte == 3'd5) && (mask_module == m)),
+        .load(write_request && mask_hit && (mask_byte == LastMaskByte) && (mask_module == m)),
         .load_value(mask_word),
         .value(mask[m]),
         .upset(control_upset[15+5*m])
@@ -431,8 +432,9 @@ module gdk_regfile
     ctrl.bc_count = bc_count;
     ctrl.rpt_period = rpt_period;
     for (int m = 0; m < MaxModules; m++) begin
-      module_mode_built[m] = mode_built(CFG, gdk_mode_e'(mode[2*m+:2]));
-      ctrl.mode[m] = module_mode_built[m] ? gdk_mode_e'(mode[2*m+:2]) : MODE_THRESHOLD;
+      module_mode_built[m] = mode_built(CFG, gdk_mode_e'(mode[ModeCodeW*m+:ModeCodeW]));
+      ctrl.mode[m] = module_mode_built[m] ? gdk_mode_e'(mode[ModeCodeW*m+:ModeCodeW])
+          : MODE_THRESHOLD;
     end
   end
 
@@ -452,7 +454,7 @@ module gdk_regfile
   always_comb begin
     config_error_next = limit_error[out_lanes_staged];
     config_error_next.mode_not_built = !(&module_mode_built);
-    config_error_next.n_range = (bc_count == '0) || (bc_count > 5'(MaxBcCount));
+    config_error_next.n_range = (bc_count == '0) || (bc_count > BcCountW'(MaxBcCount));
     config_error_next.k_range = (rpt_period == '0);
   end
 
@@ -625,10 +627,18 @@ module gdk_regfile
 
   // The reset is sampled by disable iff only, never by a flop.
   // verilator lint_off SYNCASYNCNET
+  read_answered :
   assert property (@(posedge clk) disable iff (!rst_n) read_request |=> reg_rsp.valid);
+
+  no_response_unasked :
   assert property (@(posedge clk) disable iff (!rst_n) !read_request |=> !reg_rsp.valid);
+
+  staged_at_switch :
   assert property (@(posedge clk) disable iff (!rst_n) $changed(switched) |-> $past(buffer_apply));
+
+  latency_at_link_reset :
   assert property (@(posedge clk) disable iff (!rst_n) $changed(latency) |-> $past(link_reset));
+
   // Kept on one line, the formatter splits every sampled-value call.
   // verilog_format: off
   property cell_settings_change;
@@ -636,7 +646,10 @@ module gdk_regfile
   endproperty
   // verilog_format: on
 
+  cell_settings_at_slot :
   assert property (@(posedge clk) disable iff (!rst_n) cell_settings_change);
+
+  pending_applied :
   assert property (@(posedge clk) disable iff (!rst_n)
       pending.valid && !tick.first && !cell_commit |=> !pending.valid);
   // verilator lint_on SYNCASYNCNET

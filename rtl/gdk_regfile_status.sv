@@ -255,7 +255,6 @@ module gdk_regfile_status
     end
   end
 
-
   // HOLDING REGISTER
   // One holding register serves every latched value, so software reads the
   // bytes of one value before it starts on the next.
@@ -282,7 +281,10 @@ module gdk_regfile_status
   // ASSERTIONS
   // The reset is sampled by disable iff only, never by a flop.
   // verilator lint_off SYNCASYNCNET
+  overflow_sticky_set :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_status.overflow |=> overflow);
+
+  byte_0_latches :
   assert property (@(posedge clk) disable iff (!rst_n)
       read_request && item_latched && (item_byte == '0) |=> hold == $past(
       item_value

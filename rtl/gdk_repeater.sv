@@ -83,11 +83,8 @@ module gdk_repeater
   end
 
   // CODE STAGES
-  // Stage s takes a sending crossing at the end of a + 2s - 1 and holds it for two cycles,
-  // so the last stage shows it in a + 8 and a + 9. The codes can be taken no later than
-  // a + 1 and are read up to a + 9, when three more crossings have arrived, so four stages
-  // are the fewest for back-to-back sending crossings. A stage loads only for a sending
-  // repeater module, which keeps the flops still in the other modes.
+  // Stage s loads a sending crossing at the end of a + 2s - 1, so the last stage holds it in
+  // a + 8 and a + 9. Four stages are the fewest that keep back-to-back sending crossings apart.
   for (genvar m = 0; m < MaxModules; m++) begin : g_module
     logic [StreamW-1:0] stream;
 

@@ -109,20 +109,25 @@ module gdk_select
   // ASSERTIONS
   // Lint counts disable iff as a synchronous use of the asynchronous reset
   /* verilator lint_off SYNCASYNCNET */
+  half_1_follows :
   assert property (@(posedge clk) disable iff (!rst_n) first_half |=> second_half)
   else $error("half 1 missing");
 
+  half_0_precedes :
   assert property (@(posedge clk) disable iff (!rst_n) second_half |-> $past(first_half))
   else $error("half 1 without half 0");
 
+  valid_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) sel_valid |=> !sel_valid)
   else $error("sel.valid longer than one cycle");
 
   for (genvar m = 0; m < MaxModules; m++) begin : g_check
+    masked_never_kept :
     assert property (@(posedge clk) disable iff (!rst_n) second_half |->
         (g_module[m].selected.keep & cal.token.mask[m]) == '0)
     else $error("masked cell kept");
 
+    count_matches_keep :
     assert property (@(posedge clk) disable iff (!rst_n) sel_valid |->
         selected_q[m].count == CountW'($countones(
         selected_q[m].keep

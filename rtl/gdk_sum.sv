@@ -55,7 +55,7 @@ module gdk_sum
     int unsigned groups;
 
     for (int index = 0; index < HalfCells; index++) begin
-      operand[index] = mask[index] ? '0 : SumW'(value[index][CalW-1:4]);
+      operand[index] = mask[index] ? '0 : SumW'(value[index][CalW-1:FracW]);
     end
     operand[HalfCells]   = half ? save_q : '0;
     operand[HalfCells+1] = half ? carry_q : '0;

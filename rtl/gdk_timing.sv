@@ -9,12 +9,12 @@ module gdk_timing
     parameter type tick_t = gdk_tick_t,
     parameter type status_t = gdk_timing_status_t
 ) (
-    input  logic          clk,
-    input  logic          rst_n,
-    input  logic    [7:0] fc_word,
-    input  logic          fc_strobe,
-    output tick_t         tick,
-    output status_t       status
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic    [FcWordW-1:0] fc_word,
+    input  logic                  fc_strobe,
+    output tick_t                 tick,
+    output status_t               status
 );
 
   localparam logic [BunchW-1:0] LastBunch = BunchW'(BunchesPerOrbit - 1);
@@ -26,8 +26,9 @@ module gdk_timing
   logic    accept;
   logic    crossing_end;
 
-  assign word_code = gdk_fc_e'(fc_word[7:4]);
-  assign word_valid = (fc_word[3:0] == ~fc_word[7:4]) && (fc_word[7:4] <= FC_SNAPSHOT);
+  assign word_code = gdk_fc_e'(fc_word[FcWordW-1:FcCodeW]);
+  assign word_valid = (fc_word[FcCodeW-1:0] == ~fc_word[FcWordW-1:FcCodeW])
+      && (word_code <= FC_SNAPSHOT);
 
   // The first strobe after reset is in phase by definition
   assign in_phase = !tick.run || tick.first;
@@ -112,16 +113,29 @@ module gdk_timing
   end
 
   // ASSERTIONS
+  first_while_running :
   assert property (@(posedge clk) disable iff (!rst_n) tick.first |-> tick.run);
+
+  phase_kept :
   assert property (@(posedge clk) disable iff (!rst_n) tick.run |=> tick.run);
+
+  first_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) tick.first |=> !tick.first);
+
+  crossing_two_cycles :
   assert property (@(posedge clk) disable iff (!rst_n) tick.run && !tick.first |=> tick.first);
+
+  pulses_with_first :
   assert property (@(posedge clk) disable iff (!rst_n)
       (tick.counter_reset || tick.orbit_reset || tick.link_reset || tick.buffer_reset ||
        tick.snapshot) |-> tick.first);
+
+  one_pulse_per_crossing :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {tick.counter_reset, tick.orbit_reset, tick.link_reset, tick.buffer_reset, tick.snapshot}
   ));
+
+  bunch_in_orbit :
   assert property (@(posedge clk) disable iff (!rst_n) tick.bunch <= LastBunch);
 
 endmodule

@@ -42,7 +42,10 @@ module gdk_tmr_reg #(
   // The reset is sampled by disable iff only, never by a flop.
   // verilator lint_off SYNCASYNCNET
   // A single upset is outvoted, so the refreshed value survives it.
+  value_refreshed :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> value == $past(next_value));
+
+  upset_corrected :
   assert property (@(posedge clk) disable iff (!rst_n) upset |=> !upset);
   // verilator lint_on SYNCASYNCNET
 
