@@ -205,7 +205,7 @@ module gdk_alloc
   val_t [MaxModules-1:0] stage_step_truncated;
   val_t [MaxModules-1:0] stage_total_full;  // total with the packet, without the modules ahead
   val_t stage_total_truncated;
-  val_t [MaxModules-1:0]           stage_pool_after_full;  // pool use with the packet, without the modules ahead
+  val_t [MaxModules-1:0] stage_pool_after_full;  // pool use with the packet, modules ahead left out
   val_t [MaxModules-1:0] stage_pool_after_truncated;
 
   always_ff @(posedge clk or negedge rst_n) begin
