@@ -460,7 +460,7 @@ Register                              A write applies to
 ``Reservation``, ``Cap``              first cycle of crossing ``S + 1``, and later writes wait for the
                                       next buffer reset
 ``RefLatency``                        the next link reset that acts in a crossing beginning after ``t``
-``LockGood``, ``LockBad``             every lane decision from cycle ``t + 1`` on
+``LockGood``, ``LockBad``             every lane decision from cycle ``t + 2`` on
 ``Mode``, ``BcCount``, ``RptPeriod``  every crossing with ``a >= t + 2``, every module included
 ``Mask``                              every crossing with ``a >= t + 2``, for selection and the sum
 ``Gain``                              every crossing with ``a >= t + 2``
