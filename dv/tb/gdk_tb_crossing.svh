@@ -25,6 +25,25 @@ class gdk_tb_crossing;
   bit [4:0] bc_count = 16;
   bit [7:0] rpt_period = 1;
   int unsigned repeat_count;
+  bit [35:0] unused_lanes;  // lanes whose words the aligner does not use, codes zero
+  gdk_tb_crossing alternate;  // the other outcome where the specification leaves two open
+
+  function gdk_tb_crossing copy();
+    gdk_tb_crossing other = new();
+    other.number = number;
+    other.xid = xid;
+    other.code = code;
+    other.loose = loose;
+    other.last_word_cycle = last_word_cycle;
+    other.aligned = aligned;
+    other.mode = mode;
+    other.built = built;
+    other.bc_count = bc_count;
+    other.rpt_period = rpt_period;
+    other.repeat_count = repeat_count;
+    other.unused_lanes = unused_lanes;
+    return other;
+  endfunction
 
 endclass
 

@@ -61,6 +61,8 @@ class gdk_tb_env;
       stimulus.step();
       if (edge_module >= 0 && stimulus.generated.size() > 0) shape(stimulus.generated[$]);
       while (stimulus.generated.size() > 0) scoreboard.add(stimulus.generated.pop_front());
+      while (stimulus.aligned_view.size() > 0)
+        scoreboard.align(stimulus.aligned_row.pop_front(), stimulus.aligned_view.pop_front());
       scoreboard.poll();
     end
   endtask

@@ -21,14 +21,15 @@ class gdk_tb_model;
     bit [6:0] code[48];
     int unsigned calibrated[48];
     int unsigned sum = 0;
+    bit [35:0] unused = settings.dead_lanes | data.unused_lanes;
     result.module_index = m;
     result.crossing = data.number;
     result.xid = data.xid;
-    result.error = |settings.dead_lanes[12*m+:12];
+    result.error = |unused[12*m+:12];
 
     // Aligned codes, calibration and module sum
     for (int c = 0; c < 48; c++) begin
-      code[c] = settings.dead_lanes[12*m+c/4] ? 7'd0 : data.code[m][c];
+      code[c] = unused[12*m+c/4] ? 7'd0 : data.code[m][c];
       calibrated[c] = gdk_tb_format::calibrate(code[c], settings.gain[m][c]);
       if (code[c] != 0 && settings.gain[m][c] == 0) gdk_tb_cover::hit("gain_zero");
       if (code[c] != 0 && settings.gain[m][c] == 12'hFFF) gdk_tb_cover::hit("gain_full_scale");

@@ -16,6 +16,7 @@ class gdk_tb_scoreboard;
   bit [2:0] loose_modules[$];
 
   gdk_tb_crossing history[int];
+  gdk_tb_crossing aligned[int unsigned];  // by row, as the aligner hands them on
   int unsigned latency_row[$];  // D by first row, from the link resets
   int unsigned latency_value[$];
   int unsigned seen_switches[$];
@@ -47,6 +48,10 @@ class gdk_tb_scoreboard;
   bit [2:0] never_truncate;
   bit drops_allowed;  // invalid settings, packets may be dropped
   int unsigned peak_total;
+  bit keep_log;  // keep every compared packet with its row and mode
+  gdk_tb_packet log_packet[$];
+  int unsigned log_row[$];
+  bit [1:0] log_mode[$];
 
   function new(gdk_tb_collector collector, gdk_tb_config settings);
     this.collector = collector;
@@ -69,6 +74,7 @@ class gdk_tb_scoreboard;
     reset_values.lane_limit = settings.lane_limit;
     model = new(reset_values);
     history.delete();
+    aligned.delete();
     latency_row = '{0};
     latency_value = '{4};
     seen_switches.delete();
@@ -134,6 +140,11 @@ class gdk_tb_scoreboard;
     if (history.exists(int'(data.number) - 4000)) history.delete(int'(data.number) - 4000);
   endfunction
 
+  function void align(int unsigned row, gdk_tb_crossing data);
+    aligned[row] = data;
+    if (aligned.exists(row - 4000)) aligned.delete(row - 4000);
+  endfunction
+
   function void switch_row(int unsigned row);
     seen_switches.push_back(row);
     last_switch  = row;
@@ -148,6 +159,7 @@ class gdk_tb_scoreboard;
   // MODEL INPUT
   function int sender(int unsigned row);
     int unsigned latency = latency_value[0];
+    if (aligned.exists(row)) return aligned[row].number;
     foreach (latency_row[i]) if (row >= latency_row[i]) latency = latency_value[i];
     return int'(row) - 6 - int'(latency);
   endfunction
@@ -193,11 +205,16 @@ class gdk_tb_scoreboard;
     return zero;
   endfunction
 
+  function gdk_tb_crossing data_at(int unsigned row, int number);
+    if (aligned.exists(row)) return aligned[row];
+    return data_of(number);
+  endfunction
+
   // A length is known ahead when it cannot depend on lane lock, a settings change or a lane event.
   function bit decide_next();
     int unsigned row = model.next_decision;
     int number = sender(row);
-    gdk_tb_crossing data = data_of(number);
+    gdk_tb_crossing data = data_at(row, number);
     gdk_tb_crossing zero = new();
     gdk_tb_config primary;
     gdk_tb_config alternate;
@@ -210,6 +227,9 @@ class gdk_tb_scoreboard;
       words[m] = gdk_tb_model::packet(data, primary, m).length();
       known[m] = !loose[m] && !unknown_at(number);
       if (alternate != null && gdk_tb_model::packet(data, alternate, m).length() != words[m])
+        known[m] = 1'b0;
+      if (data.alternate != null &&
+          gdk_tb_model::packet(data.alternate, primary, m).length() != words[m])
         known[m] = 1'b0;
       if (!comparing(number) && gdk_tb_model::packet(zero, primary, m).length() != words[m])
         known[m] = 1'b0;
@@ -293,14 +313,19 @@ class gdk_tb_scoreboard;
       return;
     end
     synced = 1'b1;
-    data = data_of(slot.number);
+    data = data_at(slot.row, slot.number);
+    if (keep_log) begin
+      log_packet.push_back(seen);
+      log_row.push_back(slot.row);
+      log_mode.push_back(gdk_tb_model::mode_used(data, slot.module_index));
+    end
     first = slot.number != last_number;
     last_number = slot.number;
     checks++;
 
     if (seen.xid != data.xid) begin
-      fail($sformatf("crossing order broken, expected xid %0d of crossing %0d module %0d, seen %s",
-                     data.xid, slot.number, slot.module_index, seen.describe()));
+      fail($sformatf("crossing order broken, expected xid %0d of crossing %0d module %0d row %0d, seen %s",
+                     data.xid, slot.number, slot.module_index, slot.row, seen.describe()));
       return;
     end
     if (first) measure_latency(data, seen);
@@ -314,6 +339,8 @@ class gdk_tb_scoreboard;
     content(slot.number, primary, alternate);
     wanted.push_back(gdk_tb_model::packet(data, primary, slot.module_index));
     if (alternate != null) wanted.push_back(gdk_tb_model::packet(data, alternate, slot.module_index));
+    if (data.alternate != null)
+      wanted.push_back(gdk_tb_model::packet(data.alternate, primary, slot.module_index));
     foreach (wanted[i]) begin
       if (seen.truncated) wanted[i] = wanted[i].as_truncated();
       if (slot.error_owed) begin

@@ -56,6 +56,29 @@ class gdk_tb_stimulus;
   int unsigned repeat_count;
   bit restart[int unsigned];  // first sender crossings after a counter reset
 
+  // Aligned crossings, one view each for the scoreboard, by row
+  gdk_tb_crossing aligned_view[$];
+  int unsigned aligned_row[$];
+
+  // ALIGNER MODEL
+  // Relock after a link reset or a loss of lock, crossing-id mismatches and the aligned crossing
+  // counter, taken from the specification. Tests that need them switch them on.
+  bit aligner_model;
+  int unsigned lock_good = 4;
+  int unsigned lock_bad = 4;
+  int unsigned lane_down_from[36];  // first aligned crossing without the lane
+  int unsigned lane_up_from[36];  // first aligned crossing with the lane again
+  int unsigned lane_open_at[36];  // aligned crossing that may or may not use the lane
+  int unsigned lane_bad[36];  // consecutive bad events
+  bit [35:0] mismatch_before;
+  bit [4:0] local_id[int unsigned];  // by local crossing
+  bit [4:0] aligned_counter;
+  int unsigned count_up_left;
+  int unsigned reset_free_at;  // first crossing whose counter reset the counter follows again
+  int unsigned mismatches;  // lane words with a crossing-id mismatch
+  int unsigned mismatches_open;  // the same in a crossing that may have lost the lane first
+  int unsigned losses[3];  // lanes that lost lock, by module
+
   function new(virtual gdk_conc_if vif, gdk_tb_generator generator);
     this.vif = vif;
     this.generator = generator;
@@ -80,6 +103,22 @@ class gdk_tb_stimulus;
     awaited.delete();
     commits.delete();
     restart.delete();
+    aligned_view.delete();
+    aligned_row.delete();
+    local_id.delete();
+    foreach (lane_down_from[i]) begin
+      lane_down_from[i] = 0;
+      lane_up_from[i] = '1;
+      lane_open_at[i] = 0;
+      lane_bad[i] = 0;
+    end
+    mismatch_before = '0;
+    aligned_counter = '0;
+    count_up_left = 0;
+    reset_free_at = 0;
+    mismatches = 0;
+    mismatches_open = 0;
+    losses = '{0, 0, 0};
   endfunction
 
   function void reset();
@@ -167,28 +206,114 @@ class gdk_tb_stimulus;
     commits = waiting;
   endfunction
 
-  // The crossing aligned in this crossing takes the settings and the repeater count.
+  // A counter reset acting in crossing y makes the counter count up in the D crossings aligned
+  // from y + 2 on. A second reset less than D + 2 crossings later is not followed.
+  function bit [4:0] next_counter();
+    int unsigned earlier = crossing - 2;
+    if (crossing >= 2 && restart.exists(earlier) && crossing >= reset_free_at) begin
+      count_up_left = reference_latency;
+      reset_free_at = crossing + reference_latency + 2;
+    end
+    if (count_up_left > 0) begin
+      count_up_left--;
+      return aligned_counter + 1;
+    end
+    if (crossing < 2 || !local_id.exists(earlier)) return aligned_counter + 1;
+    return local_id[earlier] - 5'(reference_latency);
+  endfunction
+
+  // A lane drops at a link reset and relocks on the words of crossing y + LockGood - 1. It
+  // loses lock when its bad events reach LockBad, and it then relocks after LockGood crossings.
+  // The specification does not say whether the crossing aligned in the crossing of the loss still
+  // uses the lane, so that crossing is left open.
+  function bit [35:0] lanes_unused(gdk_tb_crossing data, output bit [35:0] open_lanes);
+    bit [35:0] unused = '0;
+    bit [35:0] mismatch = '0;
+    int unsigned good = (lock_good == 0) ? 1 : lock_good;
+    int unsigned bad = (lock_bad == 0) ? 1 : lock_bad;
+    open_lanes = '0;
+    foreach (lane[i]) begin
+      int unsigned delay = (reference_latency - lane[i].latency) & 15;
+      lane_bad[i] = mismatch_before[i] ? lane_bad[i] + 1 : 0;
+      if (lane_bad[i] >= bad && crossing >= lane_up_from[i]) begin
+        lane_open_at[i] = crossing;
+        lane_down_from[i] = crossing + 1;
+        lane_up_from[i] = (delay > 7) ? '1 : crossing + good + 3 + delay;
+        lane_bad[i] = 0;
+        losses[i/12]++;
+      end
+      open_lanes[i] = lane_open_at[i] == crossing && crossing != 0;
+      unused[i] = crossing >= lane_down_from[i] && crossing < lane_up_from[i];
+      if (data != null && !unused[i] && data.xid[3:0] != aligned_counter[3:0]) begin
+        if (open_lanes[i]) begin
+          unused[i] = 1'b1;
+          mismatches_open++;
+        end else begin
+          mismatch[i] = 1'b1;
+          mismatches++;
+        end
+      end
+    end
+    mismatch_before = mismatch;
+    return unused | mismatch;
+  endfunction
+
+  function void link_reset_lanes();
+    int unsigned good = (lock_good == 0) ? 1 : lock_good;
+    foreach (lane[i]) begin
+      int unsigned delay = (reference_latency - lane[i].latency) & 15;
+      lane_down_from[i] = link_reset_crossing + 1;
+      lane_up_from[i] = (delay > 7) ? '1 : link_reset_crossing + good + 2 + delay;
+      lane_open_at[i] = 0;
+      lane_bad[i] = 0;
+    end
+    mismatch_before = '0;
+  endfunction
+
+  // The crossing aligned in this crossing takes the settings and the repeater count. A sender
+  // crossing aligned twice, after a link reset that raises D, gets a view of its own.
   function void align();
     int number = int'(crossing) - int'(reference_latency) - 2;
     int unsigned period = (rpt_period == 0) ? 1 : rpt_period;
+    gdk_tb_crossing data = null;
+    bit [35:0] unused = '0;
+    bit [35:0] open_lanes = '0;
     if (crossing == 2 || (number >= 0 && restart.exists(number))) begin
       repeat_count = 0;
     end else begin
       if (repeat_count + 1 > period) gdk_tb_cover::hit("repeater_period_below_count");
       repeat_count = (repeat_count + 1 >= period) ? 0 : repeat_count + 1;
     end
-    if (number >= 0 && history.exists(number)) begin
-      gdk_tb_crossing data = history[number];
-      data.aligned = 1'b1;
-      data.mode = mode;
-      data.built = built;
-      data.bc_count = bc_count;
-      data.rpt_period = rpt_period;
-      data.repeat_count = repeat_count;
+    if (number >= 0 && history.exists(number)) data = history[number];
+    if (aligner_model) begin
+      aligned_counter = next_counter();
+      unused = lanes_unused(data, open_lanes);
+    end
+    if (data != null) begin
+      gdk_tb_crossing view = data;
+      if (data.aligned || unused != 0 || open_lanes != 0 ||
+          (aligner_model && aligned_counter != data.xid)) begin
+        view = data.copy();
+      end
+      view.aligned = 1'b1;
+      view.mode = mode;
+      view.built = built;
+      view.bc_count = bc_count;
+      view.rpt_period = rpt_period;
+      view.repeat_count = repeat_count;
+      view.unused_lanes = unused;
+      if (aligner_model) view.xid = aligned_counter;
+      if (open_lanes & ~unused) begin
+        view.alternate = view.copy();
+        view.alternate.unused_lanes = unused | open_lanes;
+      end
+      aligned_view.push_back(view);
+      aligned_row.push_back(crossing + 4);
     end
     if (link_reset_due && link_reset_crossing == crossing) begin
       reference_latency = ref_latency_written;
       link_reset_due = 1'b0;
+      link_reset_lanes();
     end
   endfunction
 
@@ -206,6 +331,8 @@ class gdk_tb_stimulus;
     if (phase == 1'b0) begin
       gdk_tb_crossing data = generator.next(crossing, 5'(crossing - zero_crossing));
       history[crossing] = data;
+      local_id[crossing] = 5'(crossing - zero_crossing);
+      if (local_id.exists(crossing - 24)) local_id.delete(crossing - 24);
       generated.push_back(data);
       if (history.exists(crossing - 24)) history.delete(crossing - 24);
       take_commits();
