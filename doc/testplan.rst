@@ -56,7 +56,7 @@ Allocator checking
 
 The allocator model (``gdk_tb_allocator``) decides every aligned crossing from the chip reset on, by the decision rule and the decision timing of the specification, and it models every output row. Nothing it uses is read from the output, apart from the exceptions listed below.
 
-- The crossing aligned in local crossing ``k`` has the row ``r = k + 4``, and it carries the sender crossing ``r - D - 6``. ``D`` is 4 after a chip reset, and a link reset sent in crossing ``y`` applies the new ``D`` from row ``y + 5`` on. Before the senders start, the aligned crossings carry zero cells.
+- The crossing aligned in local crossing ``k`` has the row ``r = k + 4``, and it carries the sender crossing ``r - D - 6``. ``D`` is 4 after a chip reset, and a link reset that acts in crossing ``y`` applies the new ``D`` to the crossings aligned from crossing ``y + 1`` on, the first of them in row ``y + 5``. A sender crossing that a raised ``D`` aligns twice is modelled twice, each time with the settings and repeater count of its own aligned cycle. Before the senders start, the aligned crossings carry zero cells.
 - The grant start is 0 for row 6, the crossing aligned in crossing 2. It advances with every decided crossing and is set back to 0 for the first crossing after a switch. Flushed crossings leave it alone.
 - Row ``i`` carries ``L`` words, or ``L - 1`` behind the status word when ``i`` is a multiple of 8. The packets of modules 0 and 1 of row ``r`` are visible from row ``r`` and the packet of module 2 from row ``r + 1``. A packet starts only where it is visible and then runs to its end.
 - The decision of row ``r`` sees every earlier decision and the words drained by rows up to ``r - 4``.
@@ -95,6 +95,18 @@ The repeater count ``c`` is kept by the testbench over the aligned crossings, on
 A mode whose bit is clear in the build configuration packs as threshold mode. The tests read ``Build`` and compare it with the build configuration.
 
 Fixed-length packets keep their size when the traffic goes quiet, so the buffer would stay full through the end of a run and the truncation counter would move while it is read. Each mode test therefore brings the chip up in threshold mode, writes its modes once the comparison has started, and returns every module to threshold mode before the final quiet crossings.
+
+Aligner model
+^^^^^^^^^^^^^
+
+Most tests leave the crossings around a lane event or a link reset to the tolerances above. The ``repeater_link`` and ``counter_pair`` tests switch on a model of the aligner, written from the specification, and compare those crossings exactly too:
+
+- After a link reset that acts in crossing ``y``, a lane is unused in the crossings aligned from ``y + 1`` on and is used again from the crossing aligned in ``y + LockGood + 2 + d``, where ``d`` is its delay under the new ``D``.
+- The aligned crossing counter is the local crossing id of crossing ``k - 2`` minus ``D``. In the ``D`` crossings aligned from ``y + 2`` on after a counter reset in crossing ``y`` it counts up by one instead. A second counter reset less than ``D + 2`` crossings after the first is not followed.
+- A lane whose delayed header differs from the counter in bits 3:0 is unused in that crossing and counts one mismatch. Each mismatch is a bad event in the next crossing. A lane that reaches ``LockBad`` bad events in a row loses lock in that crossing, searches from the next one and is used again ``LockGood + 3 + d`` crossings after the loss.
+- The specification does not say whether the crossing aligned in the crossing of a loss still uses the lane, so either packet is accepted there, and a mismatch in it may or may not be counted.
+
+The model counts the mismatches and the lanes that lose lock, and ``counter_pair`` compares them with ``XidMismatch``, ``LockLoss[m]`` and ``Relock[m]``.
 
 Running
 ~~~~~~~
@@ -194,6 +206,17 @@ Test                   What it covers                                           
 ``upsets``             Twelve one-bit upsets in a gain, a threshold, the active enables and a      Forced upset under traffic
                        mask, in every copy position, under Poisson traffic. ``Upsets`` counts
                        12 and the registers read back as written.
+``repeater_link``      Modules 0 and 2 in repeater mode with ``k`` from ``+K`` (1, 3 and 255)      Link reset that changes ``D``,
+                       while link resets move ``D`` from 4 to 6, 2 and 7, then a counter reset.    repeater count
+                       Every packet is compared, the relock included. The count of every repeater
+                       packet must follow the aligned crossings since the restart, and the
+                       crossing ids must step back or skip by each change of ``D``.
+``counter_pair``       Two counter resets 1 to ``D + 1`` crossings apart under Poisson and under   Two counter resets closer than
+                       saturated traffic, ``D`` of 4 or 6 (``+REFLAT``), ``LockBad`` of 4 or 8     ``D + 2``
+                       (``+LOCKBAD``). Every packet is compared. The crossings that the counter
+                       of the specification mismatches must carry zero cells, the error flag and
+                       the ids counted from the second reset, no other crossing may carry the
+                       flag, and the lane counters must follow the aligner model.
 =====================  ==========================================================================  ===============================
 
 Targets
@@ -386,3 +409,4 @@ Known gaps
 - Line and branch coverage is not measured yet, and the cover points above are printed by each run but not yet summed over the suite by a make target.
 - The formal proofs on the allocator and buffer in the proof build are not written yet.
 - The netlist checks run on the synthesized register file. The routed netlist and the top-level netlist test are not run, because layout is not run yet.
+- The runs of ``repeater_link`` and ``counter_pair`` fail and are listed in ``dv/known_failures.txt``. After a link reset that changes ``D``, the packets of the first crossing aligned after it carry the crossing id of the old ``D``. Of two close counter resets the design follows the second, and after a loss of lock by crossing-id mismatches the lanes return two crossings before the rules of the specification give.

@@ -14,7 +14,9 @@ package gdk_tb_pkg;
   `include "gdk_tb_registers.svh"
   `include "gdk_tb_env.svh"
   typedef class gdk_tb_mode_tests;
+  typedef class gdk_tb_release_tests;
   `include "gdk_tb_tests.svh"
   `include "gdk_tb_tests_modes.svh"
+  `include "gdk_tb_tests_release.svh"
 
 endpackage

@@ -7,11 +7,13 @@ class gdk_tb_tests;
   int unsigned length;  // crossings of the main traffic phase
   bit counters_exact = 1'b1;  // no packet left the comparison since the chip reset
   gdk_tb_mode_tests modes;
+  gdk_tb_release_tests release_tests;
 
   function new(gdk_tb_env env, string name);
     this.env = env;
     this.name = name;
     modes = new(this);
+    release_tests = new(this);
     env.registers.track(env.stimulus);
     if (!$value$plusargs("CROSSINGS=%d", length)) length = 600;
   endfunction
@@ -810,6 +812,7 @@ class gdk_tb_tests;
           "mode_change", "mode_truncation", "mode_buffer_reset", "mode_invalid", "mode_minimal",
           "mode_spread", "mode_cell_write", "target_latency_modes":
       modes.run(name);
+      "repeater_link", "counter_pair": release_tests.run(name);
       default: $fatal(1, "unknown test %s", name);
     endcase
     env.drain();

@@ -1,0 +1,290 @@
+class gdk_tb_release_tests;
+
+  localparam int StepToZero = 1000;  // a counter reset among the crossing-id steps
+
+  gdk_tb_tests tests;
+  gdk_tb_env env;
+
+  function new(gdk_tb_tests tests);
+    this.tests = tests;
+    this.env = tests.env;
+  endfunction
+
+  // SETUP
+  // Pin latencies 0 to widest - 1 in both phases
+  function void spread_lanes(int unsigned widest);
+    foreach (env.stimulus.lane[i]) begin
+      env.stimulus.lane[i].latency = i % widest;
+      env.stimulus.lane[i].phase = (i / widest) % 2;
+    end
+  endfunction
+
+  function void model_aligner(gdk_tb_config settings);
+    env.lanes_clean = 1'b0;
+    env.stimulus.aligner_model = 1'b1;
+    env.stimulus.lock_good = settings.lock_good;
+    env.stimulus.lock_bad = settings.lock_bad;
+    env.scoreboard.keep_log = 1'b1;
+  endfunction
+
+  // RefLatency committed well before the link reset that applies it
+  task new_latency(int unsigned latency);
+    env.registers.write(gdk_pkg::RegRefLatency, latency, 1);
+    env.chip.ref_latency = latency;
+    env.stimulus.send(4'h3);
+    env.crossings(2);
+  endtask
+
+  // Every row from the first logged one carries exactly one packet of each enabled module.
+  function void check_log_complete();
+    int unsigned expected_row;
+    int unsigned in_row = 0;
+    if (env.scoreboard.log_row.size() == 0) begin
+      env.check(1'b0, "no packet was logged");
+      return;
+    end
+    expected_row = env.scoreboard.log_row[0];
+    foreach (env.scoreboard.log_row[i]) begin
+      int unsigned row = env.scoreboard.log_row[i];
+      if (row != expected_row) begin
+        env.check(in_row == 3 && row == expected_row + 1, $sformatf(
+                  "row %0d has %0d packets and is followed by row %0d", expected_row, in_row, row));
+        expected_row = row;
+        in_row = 0;
+      end
+      env.check(env.scoreboard.log_packet[i].module_index == in_row, $sformatf(
+                "row %0d: packet of module %0d in place %0d", row,
+                env.scoreboard.log_packet[i].module_index, in_row));
+      in_row++;
+    end
+  endfunction
+
+  task read_counter(bit [15:0] address, output longint unsigned value);
+    env.registers.read(address, 2, value);
+  endtask
+
+  function bit [15:0] module_counter(int unsigned m, int unsigned offset);
+    return gdk_pkg::RegModuleCounters + 16'(gdk_pkg::ModCntStride * m) + 16'(offset);
+  endfunction
+
+  // REPEATER ACROSS A CHANGE OF D
+  // D goes from 4 to 6, 2 and 7 by link resets while modules 0 and 2 repeat, then a counter reset
+  // restarts the count. The repeater count runs on over the aligned crossings, so after each
+  // change the sending crossings move by the change of D against the sender crossings.
+  task repeater_link();
+    int unsigned period = tests.plusarg("K", 3);
+    int unsigned latency[3] = '{6, 2, 7};
+    int unsigned latency_now;
+    int unsigned restart_aligned[$];  // aligned crossings whose count is 0 by a counter reset
+    int unsigned restart_sender[$];  // first sender crossing after each counter reset
+    int step_expected[$];  // crossing-id steps other than one, in order
+    int unsigned sending[3];
+    int unsigned idle[3];
+    int unsigned shifted = 0;
+    int unsigned previous_xid;
+    bit started = 1'b0;
+    gdk_tb_config settings = tests.standard();
+
+    spread_lanes(3);
+    model_aligner(settings);
+    tests.modes.start(tests.modes.with_modes(settings, 3, 0, 3, 16, 8'(period)));
+    restart_sender.push_back(env.stimulus.zero_crossing);
+    restart_aligned.push_back(env.stimulus.zero_crossing + 4 + 2);
+    latency_now = settings.ref_latency;
+
+    env.generator.mean = '{6.0, 3.0, 6.0};
+    env.generator.set_profile(PROFILE_POISSON);
+    env.crossings(30);
+    foreach (latency[i]) begin
+      step_expected.push_back(1 + int'(latency_now) - int'(latency[i]));
+      new_latency(latency[i]);
+      latency_now = latency[i];
+      env.generator.set_profile((i == 1) ? PROFILE_SATURATED : PROFILE_POISSON);
+      env.crossings(50);
+    end
+
+    // A long period must come round once after the changes.
+    while (env.stimulus.crossing < restart_aligned[0] + period + 12) env.crossings(1);
+
+    restart_sender.push_back(env.stimulus.crossing + 2);
+    restart_aligned.push_back(env.stimulus.crossing + 2 + latency_now + 2);
+    step_expected.push_back(StepToZero);
+    env.stimulus.send(4'h1);
+    env.crossings(40);
+    tests.modes.stop();
+    env.crossings(40);
+
+    // Count of every repeater packet by the specification's rule
+    foreach (env.scoreboard.log_packet[i]) begin
+      gdk_tb_packet seen = env.scoreboard.log_packet[i];
+      int unsigned aligned_crossing = env.scoreboard.log_row[i] - 4;
+      int unsigned origin = 0;
+      int unsigned zero = 0;
+      bit due;
+      if (env.scoreboard.log_mode[i] != 2'd3) continue;
+      foreach (restart_aligned[r]) if (restart_aligned[r] <= aligned_crossing) origin = restart_aligned[r];
+      foreach (restart_sender[r]) if (restart_sender[r] <= seen.crossing) zero = restart_sender[r];
+      due = (aligned_crossing - origin) % period == 0;
+      env.check(origin != 0 && seen.count == (due ? 26 : 0), $sformatf(
+                "crossing aligned in %0d, %0d after the count restarted: %s",
+                aligned_crossing, aligned_crossing - origin, seen.describe()));
+      if (due) begin
+        sending[seen.module_index]++;
+        if ((seen.crossing - zero) % period != 0) shifted++;
+      end else begin
+        idle[seen.module_index]++;
+      end
+    end
+    $display("repeater k=%0d: sending %0d/%0d, count zero %0d/%0d, sending crossings moved %0d",
+             period, sending[0], sending[2], idle[0], idle[2], shifted);
+    env.check(sending[0] > 0 && sending[2] > 0, "no repeater packet was due to send");
+    env.check(period == 1 || (idle[0] > 0 && idle[2] > 0), "every repeater packet was due to send");
+    env.check(period == 1 || shifted > 0, "no sending crossing moved with D");
+
+    // A raised D packs sender crossings again, a lowered one skips them.
+    foreach (env.scoreboard.log_packet[i]) begin
+      gdk_tb_packet seen = env.scoreboard.log_packet[i];
+      int unsigned step;
+      if (seen.module_index != 0) continue;
+      step = (seen.xid - previous_xid) & 31;
+      if (seen.crossing == restart_sender[$] && step_expected.size() > 0 &&
+          step_expected[0] == StepToZero) begin
+        void'(step_expected.pop_front());
+        env.check(seen.xid == 0, $sformatf("crossing id %0d after the counter reset", seen.xid));
+      end else if (started && step != 1) begin
+        int expected = (step_expected.size() > 0) ? step_expected.pop_front() : 1;
+        env.check(expected != StepToZero && step == (expected & 31), $sformatf(
+                  "crossing id steps from %0d to %0d, the change of D gives a step of %0d",
+                  previous_xid, seen.xid, expected));
+      end
+      previous_xid = seen.xid;
+      started = 1'b1;
+    end
+    env.check(step_expected.size() == 0, $sformatf(
+              "%0d changes of D or counter resets left no step in the crossing ids",
+              step_expected.size()));
+    check_log_complete();
+  endtask
+
+  // TWO COUNTER RESETS CLOSER THAN D + 2
+  // Each spacing from 1 to D + 1 is sent under Poisson and under saturated traffic. The counter
+  // follows the first reset only, so the sender crossings between the two get the crossing ids of
+  // the second and mismatch on every lane.
+  task counter_pair();
+    gdk_tb_config settings = tests.standard();
+    int unsigned latency;
+    int unsigned first[$];
+    int unsigned second[$];
+    int unsigned flagged_outside = 0;
+    int unsigned window_packets = 0;
+    longint unsigned value;
+    longint unsigned mismatch_start;
+    longint unsigned loss_start[3];
+    longint unsigned relock_start[3];
+    int unsigned model_mismatches;
+    int unsigned model_open;
+    int unsigned model_losses[3];
+
+    settings.ref_latency = tests.plusarg("REFLAT", 4);
+    settings.lock_bad = tests.plusarg("LOCKBAD", 4);
+    latency = settings.ref_latency;
+    spread_lanes(4);
+    model_aligner(settings);
+    tests.bring_up(settings);
+    env.generator.mean = '{4.0, 4.0, 4.0};
+
+    read_counter(gdk_pkg::RegXidMismatch, mismatch_start);
+    model_mismatches = env.stimulus.mismatches;
+    model_open = env.stimulus.mismatches_open;
+    for (int m = 0; m < 3; m++) begin
+      read_counter(module_counter(m, gdk_pkg::ModCntLockLoss), loss_start[m]);
+      read_counter(module_counter(m, gdk_pkg::ModCntRelock), relock_start[m]);
+      model_losses[m] = env.stimulus.losses[m];
+    end
+
+    for (int spacing = 1; spacing <= latency + 1; spacing++) begin
+      for (int round = 0; round < 2; round++) begin
+        env.generator.set_profile(round ? PROFILE_SATURATED : PROFILE_POISSON);
+        env.crossings(8);
+        first.push_back(env.stimulus.crossing + 2);
+        env.stimulus.send(4'h1);
+        env.crossings(spacing);
+        second.push_back(env.stimulus.crossing + 2);
+        env.stimulus.send(4'h1);
+        $display("counter resets act in crossings %0d and %0d", first[$], second[$]);
+        env.crossings(32);
+      end
+    end
+    env.generator.set_profile(PROFILE_QUIET);
+    env.crossings(60);
+
+    // Lane counters against the aligner model
+    read_counter(gdk_pkg::RegXidMismatch, value);
+    model_mismatches = env.stimulus.mismatches - model_mismatches;
+    model_open = env.stimulus.mismatches_open - model_open;
+    env.check(value - mismatch_start >= model_mismatches &&
+                  value - mismatch_start <= model_mismatches + model_open, $sformatf(
+              "XidMismatch grew by %0d, the specification gives %0d to %0d",
+              value - mismatch_start, model_mismatches, model_mismatches + model_open));
+    for (int m = 0; m < 3; m++) begin
+      model_losses[m] = env.stimulus.losses[m] - model_losses[m];
+      read_counter(module_counter(m, gdk_pkg::ModCntLockLoss), value);
+      env.check(value - loss_start[m] == model_losses[m], $sformatf(
+                "module %0d LockLoss grew by %0d, expected %0d", m, value - loss_start[m],
+                model_losses[m]));
+      read_counter(module_counter(m, gdk_pkg::ModCntRelock), value);
+      env.check(value - relock_start[m] == model_losses[m], $sformatf(
+                "module %0d Relock grew by %0d, expected %0d", m, value - relock_start[m],
+                model_losses[m]));
+    end
+    $display("counter reset pairs: D=%0d LockBad=%0d, %0d lane mismatches, %0d/%0d/%0d lanes lost lock",
+             latency, settings.lock_bad, model_mismatches, model_losses[0], model_losses[1],
+             model_losses[2]);
+
+    // Affected crossings by the specification. A pair y1, y2 = y1 + s mismatches in the crossings
+    // aligned from y1 + max(s, D) + 2 to y2 + D + 1, with the ids counted from y2. Where that
+    // reaches LockBad crossings the lanes also drop from the crossing after it until they relock.
+    foreach (env.scoreboard.log_packet[i]) begin
+      gdk_tb_packet seen = env.scoreboard.log_packet[i];
+      int unsigned aligned_crossing = env.scoreboard.log_row[i] - 4;
+      bit in_window = 1'b0;
+      bit in_relock = 1'b0;
+      foreach (first[p]) begin
+        int unsigned spacing = second[p] - first[p];
+        int unsigned start = first[p] + ((spacing > latency) ? spacing : latency) + 2;
+        int unsigned stop = second[p] + latency + 1;
+        int unsigned width = stop + 1 - start;
+        int unsigned bad = (settings.lock_bad == 0) ? 1 : settings.lock_bad;
+        if (aligned_crossing >= start && aligned_crossing <= stop) begin
+          in_window = 1'b1;
+          env.check(seen.error && seen.count == 0 && seen.xid == 5'(seen.crossing - second[p]),
+                    $sformatf("pair %0d and %0d, crossing aligned in %0d: %s", first[p],
+                              second[p], aligned_crossing, seen.describe()));
+        end
+        if (width >= bad && aligned_crossing >= start + bad &&
+            aligned_crossing <= start + bad + settings.lock_good + 3 + latency) begin
+          in_relock = 1'b1;
+        end
+      end
+      if (in_window) window_packets++;
+      if (seen.error && !in_window && !in_relock) begin
+        flagged_outside++;
+        env.check(1'b0, $sformatf("error flag outside the affected crossings, aligned in %0d: %s",
+                                  aligned_crossing, seen.describe()));
+      end
+    end
+    $display("counter reset pairs: %0d packets in the mismatch windows, %0d flagged outside",
+             window_packets, flagged_outside);
+    env.check(window_packets > 0, "no packet fell in a mismatch window");
+    check_log_complete();
+  endtask
+
+  task run(string name);
+    case (name)
+      "repeater_link": repeater_link();
+      "counter_pair": counter_pair();
+      default: $fatal(1, "unknown release test %s", name);
+    endcase
+  endtask
+
+endclass
