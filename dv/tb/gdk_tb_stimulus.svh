@@ -70,6 +70,10 @@ class gdk_tb_stimulus;
   int unsigned lane_up_from[36];  // first aligned crossing with the lane again
   int unsigned lane_open_at[36];  // aligned crossing that may or may not use the lane
   int unsigned lane_bad[36];  // consecutive bad events
+  int unsigned lane_lock_at[36];  // local crossing of the last lock
+  int unsigned lane_delay[36];  // delay taken at that lock
+  bit [3:0] header_seen[36][32];  // header at the lane's offset, by local crossing mod 32
+  bit header_good[36][32];
   bit [35:0] mismatch_before;
   bit [4:0] local_id[int unsigned];  // by local crossing
   bit [4:0] aligned_counter;
@@ -111,6 +115,8 @@ class gdk_tb_stimulus;
       lane_up_from[i] = '1;
       lane_open_at[i] = 0;
       lane_bad[i] = 0;
+      lane_lock_at[i] = '1;
+      lane_delay[i] = 0;
     end
     mismatch_before = '0;
     aligned_counter = '0;
@@ -222,10 +228,12 @@ class gdk_tb_stimulus;
     return local_id[earlier] - 5'(reference_latency);
   endfunction
 
-  // A lane drops at a link reset and relocks on the words of crossing y + LockGood - 1. It
-  // loses lock when its bad events reach LockBad, and it then relocks after LockGood crossings.
-  // The specification does not say whether the crossing aligned in the crossing of the loss still
-  // uses the lane, so that crossing is left open.
+  // A lane drops at a link reset and relocks on the words of crossing y + LockGood - 1. Each
+  // crossing it is locked adds a bad event for a header that does not step and one for a mismatch
+  // in the crossing before, and the lane loses lock when they reach LockBad in a row. It then
+  // relocks after LockGood crossings with the latency it has by then. The specification does not
+  // say whether the crossing aligned in the crossing of the loss still uses the lane, so that
+  // crossing is left open.
   function bit [35:0] lanes_unused(gdk_tb_crossing data, output bit [35:0] open_lanes);
     bit [35:0] unused = '0;
     bit [35:0] mismatch = '0;
@@ -234,17 +242,32 @@ class gdk_tb_stimulus;
     open_lanes = '0;
     foreach (lane[i]) begin
       int unsigned delay = (reference_latency - lane[i].latency) & 15;
-      lane_bad[i] = mismatch_before[i] ? lane_bad[i] + 1 : 0;
-      if (lane_bad[i] >= bad && crossing >= lane_up_from[i]) begin
+      int unsigned source = (crossing - 2 - lane_delay[i]) % 32;
+      bit locked = crossing > lane_lock_at[i];
+      bit [31:0] word = sender_word(i, int'(crossing) - int'(lane[i].latency));
+      bit [3:0] header = word[31:28];
+      int unsigned events;
+
+      // Raw header, where a locked lane takes a step to 0 as good
+      header_seen[i][crossing%32] = header;
+      header_good[i][crossing%32] = header == header_seen[i][(crossing-1)%32] + 4'd1 || header == 0;
+      events = int'(locked && !header_good[i][crossing%32]) + int'(mismatch_before[i]);
+      lane_bad[i] = (events == 0) ? 0 : lane_bad[i] + events;
+      if (locked && lane_bad[i] >= bad) begin
         lane_open_at[i] = crossing;
         lane_down_from[i] = crossing + 1;
         lane_up_from[i] = (delay > 7) ? '1 : crossing + good + 3 + delay;
+        lane_lock_at[i] = crossing + good;
         lane_bad[i] = 0;
-        losses[i/12]++;
+        if (lane_delay[i] <= 7) losses[i/12]++;
       end
+
+      // Delayed word of this aligned crossing
       open_lanes[i] = lane_open_at[i] == crossing && crossing != 0;
       unused[i] = crossing >= lane_down_from[i] && crossing < lane_up_from[i];
-      if (data != null && !unused[i] && data.xid[3:0] != aligned_counter[3:0]) begin
+      if (!unused[i] && !header_good[i][source]) begin
+        unused[i] = 1'b1;
+      end else if (data != null && !unused[i] && header_seen[i][source] != aligned_counter[3:0]) begin
         if (open_lanes[i]) begin
           unused[i] = 1'b1;
           mismatches_open++;
@@ -253,6 +276,7 @@ class gdk_tb_stimulus;
           mismatches++;
         end
       end
+      if (lane_open_at[i] == crossing) lane_delay[i] = delay;
     end
     mismatch_before = mismatch;
     return unused | mismatch;
@@ -264,6 +288,8 @@ class gdk_tb_stimulus;
       int unsigned delay = (reference_latency - lane[i].latency) & 15;
       lane_down_from[i] = link_reset_crossing + 1;
       lane_up_from[i] = (delay > 7) ? '1 : link_reset_crossing + good + 2 + delay;
+      lane_lock_at[i] = link_reset_crossing + good - 1;
+      lane_delay[i] = delay;
       lane_open_at[i] = 0;
       lane_bad[i] = 0;
     end
