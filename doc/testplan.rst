@@ -99,14 +99,15 @@ Fixed-length packets keep their size when the traffic goes quiet, so the buffer 
 Aligner model
 ^^^^^^^^^^^^^
 
-Most tests leave the crossings around a lane event or a link reset to the tolerances above. The ``repeater_link`` and ``counter_pair`` tests switch on a model of the aligner, written from the specification, and compare those crossings exactly too:
+Most tests leave the crossings around a lane event or a link reset to the tolerances above. The ``repeater_link``, ``counter_pair`` and ``relock_exact`` tests switch on a model of the aligner, written from the specification, and compare those crossings exactly too:
 
 - After a link reset that acts in crossing ``y``, a lane is unused in the crossings aligned from ``y + 1`` on and is used again from the crossing aligned in ``y + LockGood + 2 + d``, where ``d`` is its delay under the new ``D``.
 - The aligned crossing counter is the local crossing id of crossing ``k - 2`` minus ``D``. In the ``D`` crossings aligned from ``y + 2`` on after a counter reset in crossing ``y`` it counts up by one instead. A second counter reset less than ``D + 2`` crossings after the first is not followed.
-- A lane whose delayed header differs from the counter in bits 3:0 is unused in that crossing and counts one mismatch. Each mismatch is a bad event in the next crossing. A lane that reaches ``LockBad`` bad events in a row loses lock in that crossing, searches from the next one and is used again ``LockGood + 3 + d`` crossings after the loss.
+- Each lane keeps the header of its word in every crossing, and a header is good when it steps by one or to 0. A lane whose delayed header was not good is unused in that crossing. A lane whose delayed header differs from the counter in bits 3:0 is unused too and counts one mismatch.
+- A locked lane has a bad event in each crossing whose header is not good and one more after a crossing with a mismatch. A lane that reaches ``LockBad`` bad events in a row loses lock in that crossing, searches from the next one and is used again ``LockGood + 3 + d`` crossings after the loss, with the delay ``d`` of its latency by then.
 - The specification does not say whether the crossing aligned in the crossing of a loss still uses the lane, so either packet is accepted there, and a mismatch in it may or may not be counted.
 
-The model counts the mismatches and the lanes that lose lock, and ``counter_pair`` compares them with ``XidMismatch``, ``LockLoss[m]`` and ``Relock[m]``.
+The model counts the mismatches and the lanes that lose lock, and the tests compare them with ``XidMismatch``, ``LockLoss[m]`` and ``Relock[m]``.
 
 Running
 ~~~~~~~
@@ -217,6 +218,9 @@ Test                   What it covers                                           
                        of the specification mismatches must carry zero cells, the error flag and
                        the ids counted from the second reset, no other crossing may carry the
                        flag, and the lane counters must follow the aligner model.
+``relock_exact``       The ``relock_burst`` case with the aligner model, so every packet of        Lane relock in a burst
+                       module 0 is compared through the loss of lock and the relock, together
+                       with ``LockLoss[0]`` and ``Relock[0]``.
 =====================  ==========================================================================  ===============================
 
 Targets
@@ -409,4 +413,4 @@ Known gaps
 - Line and branch coverage is not measured yet, and the cover points above are printed by each run but not yet summed over the suite by a make target.
 - The formal proofs on the allocator and buffer in the proof build are not written yet.
 - The netlist checks run on the synthesized register file. The routed netlist and the top-level netlist test are not run, because layout is not run yet.
-- The runs of ``repeater_link`` and ``counter_pair`` fail and are listed in ``dv/known_failures.txt``. After a link reset that changes ``D``, the packets of the first crossing aligned after it carry the crossing id of the old ``D``. Of two close counter resets the design follows the second, and after a loss of lock by crossing-id mismatches the lanes return two crossings before the rules of the specification give.
+- The runs of ``repeater_link``, ``counter_pair`` and ``relock_exact`` fail and are listed in ``dv/known_failures.txt``. After a link reset that changes ``D``, the packets of the first crossing aligned after it carry the crossing id of the old ``D``. Of two close counter resets the design follows the second, and after a loss of lock the lanes return two crossings before the rules of the specification give.

@@ -279,10 +279,47 @@ class gdk_tb_release_tests;
     check_log_complete();
   endtask
 
+  // LANE RELOCK IN A BURST
+  // Lane 5 repeats a word in the middle of a burst, so its words arrive one crossing late. It
+  // mismatches until it loses lock after LockBad crossings, and it relocks with its new latency.
+  // Every packet is compared, those of the relock included.
+  task relock_exact();
+    gdk_tb_config settings = tests.standard();
+    longint unsigned loss_start;
+    longint unsigned relock_start;
+    longint unsigned value;
+    int unsigned losses;
+    settings.lock_bad = 2;
+    model_aligner(settings);
+    tests.bring_up(settings);
+    read_counter(module_counter(0, gdk_pkg::ModCntLockLoss), loss_start);
+    read_counter(module_counter(0, gdk_pkg::ModCntRelock), relock_start);
+    losses = env.stimulus.losses[0];
+
+    env.generator.burst_length = 60;
+    env.generator.burst_gap = 40;
+    tests.traffic(PROFILE_BURST, 120);
+    while (env.stimulus.crossing % 100 < 20) env.crossings(1);
+    env.stimulus.repeat_word(5);
+    env.crossings(100);
+    tests.traffic(PROFILE_QUIET, 20);
+
+    losses = env.stimulus.losses[0] - losses;
+    env.check(losses == 1, $sformatf("the model has %0d losses of lock for one repeated word", losses));
+    read_counter(module_counter(0, gdk_pkg::ModCntLockLoss), value);
+    env.check(value - loss_start == losses, $sformatf("LockLoss grew by %0d, expected %0d",
+                                                      value - loss_start, losses));
+    read_counter(module_counter(0, gdk_pkg::ModCntRelock), value);
+    env.check(value - relock_start == losses, $sformatf("Relock grew by %0d, expected %0d",
+                                                        value - relock_start, losses));
+    check_log_complete();
+  endtask
+
   task run(string name);
     case (name)
       "repeater_link": repeater_link();
       "counter_pair": counter_pair();
+      "relock_exact": relock_exact();
       default: $fatal(1, "unknown release test %s", name);
     endcase
   endtask
