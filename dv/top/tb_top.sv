@@ -14,9 +14,14 @@ module tb_top;
   gdk_upset_if upset_if ();
 
   // DEVICE UNDER TEST
-  gdk_conc #(
+  // The netlist has no parameter, and GDK_NETLIST leaves the override out.
+  gdk_conc
+`ifndef GDK_NETLIST
+  #(
       .CFG(GDK_CFG_BUILD)
-  ) dut (
+  )
+`endif
+  dut (
       .clk(clk),
       .rst_n(conc_if.rst_n),
       .i2c_addr(conc_if.i2c_addr),
@@ -40,6 +45,10 @@ module tb_top;
   end
 
   // FORCED UPSETS
+`ifdef GDK_NETLIST
+  // The copy flops of a netlist have no RTL names to force, so a test that asks for an upset fails.
+  always @(posedge upset_if.request) $fatal(1, "forced upsets need the RTL, not the netlist");
+`else
   // One copy flop takes an inverted bit between two clock edges, and the vote must repair it at
   // the next edge. Each target names a triplicated register of the register file.
   logic [MaxCells-1:0] forced_value;
@@ -134,6 +143,7 @@ module tb_top;
       end
     endcase
   endtask
+`endif
 
   // TEST
   initial begin
