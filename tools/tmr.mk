@@ -17,8 +17,10 @@ TMR_BITS        ?= 5197
 TMR_CELL_MODELS ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
                    $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_udp.v
 TMR_SEED        ?= 1
+TMR_UNIT        ?= regfile
+TMR_ROUTED      ?= $(or $(OUT),build)/pnr/$(TMR_UNIT)/final.v
 
-.PHONY: tmr-check tmr-gate
+.PHONY: tmr-check tmr-gate tmr-check-routed tmr-gate-routed
 
 # REGISTER FILE NETLIST
 # Synthesis keeps the copy wrappers as modules, and the gate-level testbench forces their q ports by name.
@@ -35,10 +37,20 @@ $(TMR_NETLIST): $(TMR_BUILD)/$(TMR_TOP).f $(TMR_RTL) $(SDC) tools/synth.tcl
 	fi
 
 # COPY COUNT
+# tmr_check: netlist, log. Yosys reads the netlist with the cell library and counts the copy flops.
+define tmr_check
+	@test -s $(1) || { echo "no netlist $(1)" >&2; exit 1; }
+	@mkdir -p $(dir $(2))
+	@status=0; yosys -q -p "tcl syn/tmr_check.tcl $(1) $(TMR_TOP) $(SLOW_LIB) $(TMR_BITS)" > $(2) 2>&1 || status=$$?; \
+	cat $(2); \
+	if [ $$status -ne 0 ] || ! grep -q '^TMR CHECK PASSED' $(2); then echo "copy count failed (exit $$status)"; exit 1; fi
+endef
+
 tmr-check: $(TMR_NETLIST)
-	@status=0; python3 syn/check_tmr.py $< --top $(TMR_TOP) --expect-bits $(TMR_BITS) --liberty $(SLOW_LIB) \
-	  > $(TMR_BUILD)/check_tmr.log 2>&1 || status=$$?; \
-	cat $(TMR_BUILD)/check_tmr.log; exit $$status
+	$(call tmr_check,$<,$(TMR_BUILD)/tmr_check.log)
+
+tmr-check-routed:
+	$(call tmr_check,$(TMR_ROUTED),$(TMR_BUILD)/routed/tmr_check.log)
 
 # GATE-LEVEL UPSETS
 tmr-gate: $(TMR_NETLIST)

@@ -1,0 +1,76 @@
+# NETLIST SIGN-OFF
+# The Makefile's settings win where it sets them, the defaults below let this file run alone.
+SIM             ?= poppy sim
+SIM_ERROR_REGEX ?= ^(ERROR|FATAL):|^[^ ]+:[0-9]+: error:|^poppy: error
+PDK_ROOT        ?= /opt/pdk
+OUT             ?= build
+TOP             ?= gdk_conc
+SLOW_LIB        ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+CELL_MODELS     ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
+                   $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_udp.v
+
+GATE_NETLIST   ?= $(OUT)/synth-default/$(TOP).v
+GATE_BUILD     ?= $(OUT)/gate
+GATE_TEST      ?= profiles
+GATE_CROSSINGS ?= 200
+GATE_SEED      ?= 2
+GATE_THREADS   ?= 2
+
+EQ_UNITS_FILE ?= syn/layout/units.txt
+EQ_UNITS      ?=
+EQ_PNR        ?= $(OUT)/pnr
+EQ_BUILD      ?= $(OUT)/eqcheck
+EQ_BUDGET     ?= 3600
+EQ_THREADS    ?= 2
+
+.PHONY: gate-top gate-xstart pnr-eqcheck pnr-eqcheck-synth
+
+# TOP-LEVEL NETLIST
+# run_gate: name, file list, top, plusargs. The netlist runs in four states from x with the cell models.
+define run_gate
+	@test -s $(GATE_NETLIST) || { echo "$(1): no netlist $(GATE_NETLIST), make synth writes it" >&2; exit 1; }
+	@rm -rf $(GATE_BUILD)/$(1)
+	@mkdir -p $(GATE_BUILD)/$(1)
+	@echo "$(1): $(3) $(4) on $(GATE_NETLIST), log in $(GATE_BUILD)/$(1)/sim.log"
+	@start=$$(date +%s); status=0; \
+	$(SIM) --threads 1 --build-threads $(GATE_THREADS) --cache $(GATE_BUILD)/$(1)/cache -f $(2) $(GATE_NETLIST) \
+	  $(CELL_MODELS) -nospecify --timescale 1ns/1ps --top $(3) --seed $(GATE_SEED) $(4) \
+	  > $(GATE_BUILD)/$(1)/sim.log 2>&1 || status=$$?; \
+	if [ $$status -ne 0 ] || grep -Eq '$(SIM_ERROR_REGEX)' $(GATE_BUILD)/$(1)/sim.log \
+	  || ! grep -q '^TEST PASSED' $(GATE_BUILD)/$(1)/sim.log; then \
+	  grep -E -m 10 -A 1 '$(SIM_ERROR_REGEX)' $(GATE_BUILD)/$(1)/sim.log || tail -n 20 $(GATE_BUILD)/$(1)/sim.log; \
+	  echo "$(1): FAIL (exit $$status)"; exit 1; \
+	fi; \
+	echo "$(1): $$(grep -m 1 '^TEST PASSED' $(GATE_BUILD)/$(1)/sim.log) in $$(( $$(date +%s) - start )) s"
+endef
+
+gate-top:
+	$(call run_gate,gate-top,dv/gate/tb_top_netlist.f,tb_top,+TEST=$(GATE_TEST) +CROSSINGS=$(GATE_CROSSINGS))
+
+gate-xstart:
+	$(call run_gate,gate-xstart,dv/gate/xstart.f,tb_gdk_xstart,)
+
+# EQUIVALENCE OF THE LAID-OUT UNITS
+# Each line of the unit list names a unit, its top module and its file list. pnr-eqcheck proves the routed
+# netlist of every unit, pnr-eqcheck-synth the synthesized one. EQ_UNITS picks some units by name.
+pnr-eqcheck: EQ_NETLIST = final
+pnr-eqcheck-synth: EQ_NETLIST = synth
+
+pnr-eqcheck pnr-eqcheck-synth:
+	@test -s $(EQ_UNITS_FILE) || { echo "$@: no unit list $(EQ_UNITS_FILE)" >&2; exit 1; }
+	@mkdir -p $(EQ_BUILD)
+	@rm -f $(EQ_BUILD)/$(EQ_NETLIST).txt
+	@status=0; count=0; \
+	while read -r unit top files rest; do \
+	  case "$$unit" in ''|\#*) continue ;; esac; \
+	  if [ -n "$(EQ_UNITS)" ]; then case " $(EQ_UNITS) " in *" $$unit "*) ;; *) continue ;; esac; fi; \
+	  count=$$((count + 1)); \
+	  tools/eqcheck_unit.sh $$unit $$top $$files $(EQ_PNR)/$$unit/$(EQ_NETLIST).v $(EQ_PNR)/$$unit/stages \
+	    $(EQ_BUILD)/$$unit-$(EQ_NETLIST) $(SLOW_LIB) $(EQ_BUDGET) $(EQ_THREADS) < /dev/null \
+	    > $(EQ_BUILD)/$$unit-$(EQ_NETLIST).out 2>&1 || status=1; \
+	  grep '^EQCHECK' $(EQ_BUILD)/$$unit-$(EQ_NETLIST).out >> $(EQ_BUILD)/$(EQ_NETLIST).txt \
+	    || { echo "EQCHECK $$unit $(EQ_NETLIST).v: FAIL, no result" >> $(EQ_BUILD)/$(EQ_NETLIST).txt; status=1; }; \
+	  tail -n 1 $(EQ_BUILD)/$(EQ_NETLIST).txt; \
+	done < $(EQ_UNITS_FILE); \
+	if [ $$count -eq 0 ]; then echo "$@: no unit to prove" >&2; exit 1; fi; \
+	echo "$@: $$(grep -c ': PASS' $(EQ_BUILD)/$(EQ_NETLIST).txt) of $$count units proved"; exit $$status
