@@ -125,3 +125,6 @@ clean:
 
 # REGISTER FILE TRIPLICATION
 -include tools/tmr.mk
+
+# NETLIST TESTS AND EQUIVALENCE
+include tools/netlist.mk
