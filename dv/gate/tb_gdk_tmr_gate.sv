@@ -19,6 +19,7 @@ module tb_gdk_tmr_gate;
     int unsigned index;  // cell or module
     int unsigned copy;
     int unsigned width;
+    int unsigned flop_bit;  // the bit upset in a flat netlist
   } target_t;
 
   // CLOCK AND RESET
@@ -69,20 +70,82 @@ module tb_gdk_tmr_gate;
   );
 
   // UPSET TARGETS
-  // Each copy is reached by the instance name that synthesis keeps for it,
-  // so these paths hold for the hierarchical netlist only.
+  // Each copy is reached by the instance name that synthesis keeps for it. A routed netlist is flat,
+  // so with GDK_FLAT_NETLIST the upset goes into one flop of the copy instead of its q port.
   target_t targets[Targets];
 
   initial begin
-    targets[0] = '{kind: KIND_GAIN, index: 5, copy: 1, width: GainW};
-    targets[1] = '{kind: KIND_GAIN, index: 130, copy: 0, width: GainW};
-    targets[2] = '{kind: KIND_THRESHOLD, index: 77, copy: 2, width: ThrW};
-    targets[3] = '{kind: KIND_THRESHOLD, index: 0, copy: 0, width: ThrW};
-    targets[4] = '{kind: KIND_MASK, index: 1, copy: 1, width: MaxCells};
-    targets[5] = '{kind: KIND_RPT_PERIOD, index: 0, copy: 2, width: 8};
+    targets[0] = '{kind: KIND_GAIN, index: 5, copy: 1, width: GainW, flop_bit: 3};
+    targets[1] = '{kind: KIND_GAIN, index: 130, copy: 0, width: GainW, flop_bit: 11};
+    targets[2] = '{kind: KIND_THRESHOLD, index: 77, copy: 2, width: ThrW, flop_bit: 9};
+    targets[3] = '{kind: KIND_THRESHOLD, index: 0, copy: 0, width: ThrW, flop_bit: 21};
+    targets[4] = '{kind: KIND_MASK, index: 1, copy: 1, width: MaxCells, flop_bit: 40};
+    targets[5] = '{kind: KIND_RPT_PERIOD, index: 0, copy: 2, width: 8, flop_bit: 0};
   end
 
   logic [MaxCells-1:0] flip_value;
+  logic flip_bit;
+
+`ifdef GDK_FLAT_NETLIST
+  // A bit that resets to one is stored inverted, so a flop is compared with the same flop of another
+  // copy and never with the register value.
+  function automatic logic copy_flop(input int unsigned target);
+    case (target)
+      0: return dut.\g_cell[5].u_gain.g_copy[1].u_copy/stored[3]$_DFF_PN0_ .Q;
+      1: return dut.\g_cell[130].u_gain.g_copy[0].u_copy/stored[11]$_DFF_PN1_ .Q;
+      2: return dut.\g_cell[77].u_threshold.g_copy[2].u_copy/stored[9]$_DFF_PN1_ .Q;
+      3: return dut.\g_cell[0].u_threshold.g_copy[0].u_copy/stored[21]$_DFF_PN1_ .Q;
+      4: return dut.\g_module[1].u_mask.g_copy[1].u_copy/stored[40]$_DFF_PN0_ .Q;
+      default: return dut.\u_rpt_period.g_copy[2].u_copy/stored[0]$_DFF_PN1_ .Q;
+    endcase
+  endfunction
+
+  function automatic logic partner_flop(input int unsigned target);
+    case (target)
+      0: return dut.\g_cell[5].u_gain.g_copy[0].u_copy/stored[3]$_DFF_PN0_ .Q;
+      1: return dut.\g_cell[130].u_gain.g_copy[2].u_copy/stored[11]$_DFF_PN1_ .Q;
+      2: return dut.\g_cell[77].u_threshold.g_copy[0].u_copy/stored[9]$_DFF_PN1_ .Q;
+      3: return dut.\g_cell[0].u_threshold.g_copy[1].u_copy/stored[21]$_DFF_PN1_ .Q;
+      4: return dut.\g_module[1].u_mask.g_copy[0].u_copy/stored[40]$_DFF_PN0_ .Q;
+      default: return dut.\u_rpt_period.g_copy[0].u_copy/stored[0]$_DFF_PN1_ .Q;
+    endcase
+  endfunction
+
+  task automatic force_copy(input int unsigned target);
+    flip_bit = ~copy_flop(target);
+    case (target)
+      0: force dut.\g_cell[5].u_gain.g_copy[1].u_copy/stored[3]$_DFF_PN0_ .Q = flip_bit;
+      1: force dut.\g_cell[130].u_gain.g_copy[0].u_copy/stored[11]$_DFF_PN1_ .Q = flip_bit;
+      2: force dut.\g_cell[77].u_threshold.g_copy[2].u_copy/stored[9]$_DFF_PN1_ .Q = flip_bit;
+      3: force dut.\g_cell[0].u_threshold.g_copy[0].u_copy/stored[21]$_DFF_PN1_ .Q = flip_bit;
+      4: force dut.\g_module[1].u_mask.g_copy[1].u_copy/stored[40]$_DFF_PN0_ .Q = flip_bit;
+      default: force dut.\u_rpt_period.g_copy[2].u_copy/stored[0]$_DFF_PN1_ .Q = flip_bit;
+    endcase
+  endtask
+
+  task automatic release_copy(input int unsigned target);
+    case (target)
+      0: release dut.\g_cell[5].u_gain.g_copy[1].u_copy/stored[3]$_DFF_PN0_ .Q;
+      1: release dut.\g_cell[130].u_gain.g_copy[0].u_copy/stored[11]$_DFF_PN1_ .Q;
+      2: release dut.\g_cell[77].u_threshold.g_copy[2].u_copy/stored[9]$_DFF_PN1_ .Q;
+      3: release dut.\g_cell[0].u_threshold.g_copy[0].u_copy/stored[21]$_DFF_PN1_ .Q;
+      4: release dut.\g_module[1].u_mask.g_copy[1].u_copy/stored[40]$_DFF_PN0_ .Q;
+      default: release dut.\u_rpt_period.g_copy[2].u_copy/stored[0]$_DFF_PN1_ .Q;
+    endcase
+  endtask
+
+  function automatic int unsigned upset_bit(input target_t target);
+    return target.flop_bit;
+  endfunction
+
+  function automatic bit copy_holds(input int unsigned target, input logic [MaxCells-1:0] expected);
+    return copy_flop(target) === partner_flop(target);
+  endfunction
+
+  function automatic bit force_reached(input int unsigned target);
+    return copy_flop(target) === flip_bit && partner_flop(target) === ~flip_bit;
+  endfunction
+`else
 
   function automatic logic [MaxCells-1:0] copy_value(input int unsigned target);
     case (target)
@@ -116,6 +179,19 @@ module tb_gdk_tmr_gate;
       default: release dut.\u_rpt_period.g_copy[2].u_copy .q;
     endcase
   endtask
+
+  function automatic int unsigned upset_bit(input target_t target);
+    return $urandom_range(target.width - 1);
+  endfunction
+
+  function automatic bit copy_holds(input int unsigned target, input logic [MaxCells-1:0] expected);
+    return copy_value(target) === expected;
+  endfunction
+
+  function automatic bit force_reached(input int unsigned target);
+    return copy_value(target) === flip_value;
+  endfunction
+`endif
 
   // REGISTER ACCESS
   int unsigned checks = 0;
@@ -217,18 +293,10 @@ module tb_gdk_tmr_gate;
 
   task automatic expect_copy(input string what, input int unsigned number,
                              input logic [MaxCells-1:0] expected);
-    logic [MaxCells-1:0] seen;
-    seen = copy_value(number);
     checks++;
-    if (seen !== expected) begin
-      fail($sformatf(
-           "%s: copy %0d of target %0d holds 0x%0h, expected 0x%0h",
-           what,
-           targets[number].copy,
-           number,
-           seen,
-           expected
-           ));
+    if (!copy_holds(number, expected)) begin
+      fail($sformatf("%s: copy %0d of target %0d does not hold 0x%0h", what, targets[number].copy, number,
+                     expected));
     end
   endtask
 
@@ -249,14 +317,14 @@ module tb_gdk_tmr_gate;
     expect_value("written", target, value);
     expect_copy("written", number, value);
 
-    bit_index  = $urandom_range(target.width - 1);
+    bit_index  = upset_bit(target);
     flip_value = value ^ (MaxCells'(1) << bit_index);
     @(negedge clk);
     force_copy(number);
     #1;
     expect_value("during upset", target, value);
     checks++;
-    if (copy_value(number) !== flip_value) begin
+    if (!force_reached(number)) begin
       fail($sformatf("target %0d: the force did not reach the copy", number));
     end
 
@@ -287,7 +355,7 @@ module tb_gdk_tmr_gate;
     expect_value("written", target, value);
 
     written = random_value(target.width);
-    bit_index = $urandom_range(target.width - 1);
+    bit_index = upset_bit(target);
     flip_value = value ^ (MaxCells'(1) << bit_index);
     if (target.kind == KIND_MASK) begin
       write_bytes(RegMask + RegAddrW'(8 * target.index), written, 5);
