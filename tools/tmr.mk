@@ -53,11 +53,22 @@ tmr-check-routed:
 	$(call tmr_check,$(TMR_ROUTED),$(TMR_BUILD)/routed/tmr_check.log)
 
 # GATE-LEVEL UPSETS
-tmr-gate: $(TMR_NETLIST)
-	@echo "forcing upsets in the $(TMR_TOP) netlist, log in $(TMR_BUILD)/tmr_gate.log"
-	@status=0; $(SIM) -f dv/gate/tmr_gate.f $< $(TMR_CELL_MODELS) -nospecify --timescale 1ns/1ps \
-	  --cache $(TMR_BUILD)/sim_cache --top tb_gdk_tmr_gate --seed $(TMR_SEED) > $(TMR_BUILD)/tmr_gate.log 2>&1 || status=$$?; \
-	if [ $$status -ne 0 ] || ! grep -q '^TEST PASSED' $(TMR_BUILD)/tmr_gate.log; then \
-	  tail -n 20 $(TMR_BUILD)/tmr_gate.log; echo "tmr-gate failed (exit $$status)"; exit 1; \
+# tmr_gate: netlist, build folder, options. A routed netlist is flat, and its testbench forces flops.
+define tmr_gate
+	@test -s $(1) || { echo "no netlist $(1)" >&2; exit 1; }
+	@rm -rf $(2)/sim_cache
+	@mkdir -p $(2)
+	@echo "forcing upsets in $(1), log in $(2)/tmr_gate.log"
+	@status=0; $(SIM) --threads 1 --build-threads 2 -f dv/gate/tmr_gate.f $(3) $(1) $(TMR_CELL_MODELS) -nospecify --timescale 1ns/1ps \
+	  --cache $(2)/sim_cache --top tb_gdk_tmr_gate --seed $(TMR_SEED) > $(2)/tmr_gate.log 2>&1 || status=$$?; \
+	if [ $$status -ne 0 ] || ! grep -q '^TEST PASSED' $(2)/tmr_gate.log; then \
+	  tail -n 20 $(2)/tmr_gate.log; echo "tmr-gate failed (exit $$status)"; exit 1; \
 	fi; \
-	tail -n 1 $(TMR_BUILD)/tmr_gate.log
+	tail -n 1 $(2)/tmr_gate.log
+endef
+
+tmr-gate: $(TMR_NETLIST)
+	$(call tmr_gate,$<,$(TMR_BUILD),)
+
+tmr-gate-routed:
+	$(call tmr_gate,$(TMR_ROUTED),$(TMR_BUILD)/routed,+define+GDK_FLAT_NETLIST)
