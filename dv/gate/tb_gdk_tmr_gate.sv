@@ -81,6 +81,11 @@ module tb_gdk_tmr_gate;
     targets[3] = '{kind: KIND_THRESHOLD, index: 0, copy: 0, width: ThrW, flop_bit: 21};
     targets[4] = '{kind: KIND_MASK, index: 1, copy: 1, width: MaxCells, flop_bit: 40};
     targets[5] = '{kind: KIND_RPT_PERIOD, index: 0, copy: 2, width: 8, flop_bit: 0};
+`ifdef GDK_FLAT_NETLIST
+    // The routed register file holds the gains and thresholds of module 0 only.
+    targets[1] = '{kind: KIND_GAIN, index: 30, copy: 0, width: GainW, flop_bit: 11};
+    targets[2] = '{kind: KIND_THRESHOLD, index: 47, copy: 2, width: ThrW, flop_bit: 9};
+`endif
   end
 
   logic [MaxCells-1:0] flip_value;
@@ -92,8 +97,8 @@ module tb_gdk_tmr_gate;
   function automatic logic copy_flop(input int unsigned target);
     case (target)
       0: return dut.\g_cell[5].u_gain.g_copy[1].u_copy/stored[3]$_DFF_PN0_ .Q;
-      1: return dut.\g_cell[130].u_gain.g_copy[0].u_copy/stored[11]$_DFF_PN1_ .Q;
-      2: return dut.\g_cell[77].u_threshold.g_copy[2].u_copy/stored[9]$_DFF_PN1_ .Q;
+      1: return dut.\g_cell[30].u_gain.g_copy[0].u_copy/stored[11]$_DFF_PN1_ .Q;
+      2: return dut.\g_cell[47].u_threshold.g_copy[2].u_copy/stored[9]$_DFF_PN1_ .Q;
       3: return dut.\g_cell[0].u_threshold.g_copy[0].u_copy/stored[21]$_DFF_PN1_ .Q;
       4: return dut.\g_module[1].u_mask.g_copy[1].u_copy/stored[40]$_DFF_PN0_ .Q;
       default: return dut.\u_rpt_period.g_copy[2].u_copy/stored[0]$_DFF_PN1_ .Q;
@@ -103,8 +108,8 @@ module tb_gdk_tmr_gate;
   function automatic logic partner_flop(input int unsigned target);
     case (target)
       0: return dut.\g_cell[5].u_gain.g_copy[0].u_copy/stored[3]$_DFF_PN0_ .Q;
-      1: return dut.\g_cell[130].u_gain.g_copy[2].u_copy/stored[11]$_DFF_PN1_ .Q;
-      2: return dut.\g_cell[77].u_threshold.g_copy[0].u_copy/stored[9]$_DFF_PN1_ .Q;
+      1: return dut.\g_cell[30].u_gain.g_copy[2].u_copy/stored[11]$_DFF_PN1_ .Q;
+      2: return dut.\g_cell[47].u_threshold.g_copy[0].u_copy/stored[9]$_DFF_PN1_ .Q;
       3: return dut.\g_cell[0].u_threshold.g_copy[1].u_copy/stored[21]$_DFF_PN1_ .Q;
       4: return dut.\g_module[1].u_mask.g_copy[0].u_copy/stored[40]$_DFF_PN0_ .Q;
       default: return dut.\u_rpt_period.g_copy[0].u_copy/stored[0]$_DFF_PN1_ .Q;
@@ -115,8 +120,8 @@ module tb_gdk_tmr_gate;
     flip_bit = ~copy_flop(target);
     case (target)
       0: force dut.\g_cell[5].u_gain.g_copy[1].u_copy/stored[3]$_DFF_PN0_ .Q = flip_bit;
-      1: force dut.\g_cell[130].u_gain.g_copy[0].u_copy/stored[11]$_DFF_PN1_ .Q = flip_bit;
-      2: force dut.\g_cell[77].u_threshold.g_copy[2].u_copy/stored[9]$_DFF_PN1_ .Q = flip_bit;
+      1: force dut.\g_cell[30].u_gain.g_copy[0].u_copy/stored[11]$_DFF_PN1_ .Q = flip_bit;
+      2: force dut.\g_cell[47].u_threshold.g_copy[2].u_copy/stored[9]$_DFF_PN1_ .Q = flip_bit;
       3: force dut.\g_cell[0].u_threshold.g_copy[0].u_copy/stored[21]$_DFF_PN1_ .Q = flip_bit;
       4: force dut.\g_module[1].u_mask.g_copy[1].u_copy/stored[40]$_DFF_PN0_ .Q = flip_bit;
       default: force dut.\u_rpt_period.g_copy[2].u_copy/stored[0]$_DFF_PN1_ .Q = flip_bit;
@@ -126,8 +131,8 @@ module tb_gdk_tmr_gate;
   task automatic release_copy(input int unsigned target);
     case (target)
       0: release dut.\g_cell[5].u_gain.g_copy[1].u_copy/stored[3]$_DFF_PN0_ .Q;
-      1: release dut.\g_cell[130].u_gain.g_copy[0].u_copy/stored[11]$_DFF_PN1_ .Q;
-      2: release dut.\g_cell[77].u_threshold.g_copy[2].u_copy/stored[9]$_DFF_PN1_ .Q;
+      1: release dut.\g_cell[30].u_gain.g_copy[0].u_copy/stored[11]$_DFF_PN1_ .Q;
+      2: release dut.\g_cell[47].u_threshold.g_copy[2].u_copy/stored[9]$_DFF_PN1_ .Q;
       3: release dut.\g_cell[0].u_threshold.g_copy[0].u_copy/stored[21]$_DFF_PN1_ .Q;
       4: release dut.\g_module[1].u_mask.g_copy[1].u_copy/stored[40]$_DFF_PN0_ .Q;
       default: release dut.\u_rpt_period.g_copy[2].u_copy/stored[0]$_DFF_PN1_ .Q;
