@@ -19,6 +19,8 @@ TMR_CELL_MODELS ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2
 TMR_SEED        ?= 1
 TMR_UNIT        ?= regfile
 TMR_ROUTED      ?= $(or $(OUT),build)/pnr/$(TMR_UNIT)/final.v
+# Layout builds the gains and thresholds of one module (GDK_MODULES=1), so 49 + 252 + 48 x 34 bits.
+TMR_ROUTED_BITS ?= 1933
 
 .PHONY: tmr-check tmr-gate tmr-check-routed tmr-gate-routed
 
@@ -37,20 +39,20 @@ $(TMR_NETLIST): $(TMR_BUILD)/$(TMR_TOP).f $(TMR_RTL) $(SDC) tools/synth.tcl
 	fi
 
 # COPY COUNT
-# tmr_check: netlist, log. Yosys reads the netlist with the cell library and counts the copy flops.
+# tmr_check: netlist, log, bits. Yosys reads the netlist with the cell library and counts the copy flops.
 define tmr_check
 	@test -s $(1) || { echo "no netlist $(1)" >&2; exit 1; }
 	@mkdir -p $(dir $(2))
-	@status=0; yosys -q -p "tcl syn/tmr_check.tcl $(1) $(TMR_TOP) $(SLOW_LIB) $(TMR_BITS)" > $(2) 2>&1 || status=$$?; \
+	@status=0; yosys -q -p "tcl syn/tmr_check.tcl $(1) $(TMR_TOP) $(SLOW_LIB) $(3)" > $(2) 2>&1 || status=$$?; \
 	cat $(2); \
 	if [ $$status -ne 0 ] || ! grep -q '^TMR CHECK PASSED' $(2); then echo "copy count failed (exit $$status)"; exit 1; fi
 endef
 
 tmr-check: $(TMR_NETLIST)
-	$(call tmr_check,$<,$(TMR_BUILD)/tmr_check.log)
+	$(call tmr_check,$<,$(TMR_BUILD)/tmr_check.log,$(TMR_BITS))
 
 tmr-check-routed:
-	$(call tmr_check,$(TMR_ROUTED),$(TMR_BUILD)/routed/tmr_check.log)
+	$(call tmr_check,$(TMR_ROUTED),$(TMR_BUILD)/routed/tmr_check.log,$(TMR_ROUTED_BITS))
 
 # GATE-LEVEL UPSETS
 # tmr_gate: netlist, build folder, options. A routed netlist is flat, and its testbench forces flops.
