@@ -204,10 +204,10 @@ Triplicated registers
 
 Every writable register is held in three copies. The voted value drives the logic and is written back into all three copies in every cycle, so a single upset is repaired at the next clock edge. The three copies of a bit then have the same clock, reset and next value, and synthesis is free to merge them into one flop and reduce the voter to a wire. The RTL tests and an equivalence check would still pass, but an upset in silicon would stay until software rewrote the register.
 
-We therefore place every copy in its own wrapper (``gdk_tmr_copy``), instantiated with ``keep_hierarchy`` and ``dont_touch``, and hold its flops under ``keep``. Two checks run on the register file synthesized alone at the slow corner with the project constraints.
+We therefore place every copy in its own wrapper (``gdk_tmr_copy``), instantiated with ``keep_hierarchy`` and ``dont_touch``, and hold its flops under ``keep``. Two checks run on the register file synthesized alone at the slow corner with the project constraints, and again on the routed register file.
 
-- ``make tmr-check`` reads the gate-level netlist and fails unless each triplicated bit has three distinct flops, one per copy, with three distinct output nets that are read and meet in one cell. It also fails on a netlist it cannot parse, on zero registers found and on a bit count other than the one the register map gives.
-- ``make tmr-gate`` simulates the same netlist with the PDK cell models. The testbench forces one copy to a flipped value for exactly one rising edge, and checks that the voted value keeps the written value, that the copy is repaired and that ``Upsets`` counts every forced upset once. For ``Mask`` and ``RptPeriod`` it also writes the register in the cycle of the upset and checks that the write wins in all three copies. It reaches the copies by their instance names and needs the wrappers kept as modules.
+- ``make tmr-check`` reads the gate-level netlist in Yosys with the cell library and fails unless each triplicated bit has three distinct flops, one per copy, and every net driven inside a copy is read. It also fails on zero flops found and on a bit count other than the one the register map gives. ``make tmr-check-routed`` runs it on the routed netlist.
+- ``make tmr-gate`` simulates the same netlist with the PDK cell models. The testbench forces one copy to a flipped value for exactly one rising edge, and checks that the voted value keeps the written value, that the copy is repaired and that ``Upsets`` counts every forced upset once. For ``Mask`` and ``RptPeriod`` it also writes the register in the cycle of the upset and checks that the write wins in all three copies. It reaches the copies by their instance names and needs the wrappers kept as modules. The routed netlist is flat, so ``make tmr-gate-routed`` forces one flop of the upset copy instead.
 
 ========================  ===========  =====  ==========
 Register group            Registers    Bits   Copy flops
@@ -218,7 +218,9 @@ Gains and thresholds      288          4896   14688
 Total                     314          5197   15591
 ========================  ===========  =====  ==========
 
-The register file netlist holds 17,407 flops in 91,615 cells. All 5197 bits pass the copy check, and the gate-level run passes 199 checks over 24 forced upsets. Both checks were run against the faults they are meant for. With the keep attributes ignored, synthesis merges the copies into 6,947 flops in all and ``tmr-check`` fails on every bit. With the voter replaced by copy 0, ``tmr-check`` fails on 3142 bits and ``tmr-gate`` fails on every upset of copy 0. With the hierarchy flattened and only ``keep`` left on the flops, the copies survive and ``tmr-check`` passes, so the attribute on the flop is the one that holds the copies apart.
+The register file netlist holds 17,407 flops in 91,647 cells. All 5197 bits pass the copy check, and the gate-level run passes 199 checks over 24 forced upsets. Both checks were run against the faults they are meant for, on copies of the netlist or the RTL. With copy 2 of ``RptPeriod`` removed from the netlist and its outputs tied to copy 0, as a merge would leave it, ``tmr-check`` fails on those 8 bits, and with the outputs of one copy left unread it fails on the 8 cells of that copy. With the voter replaced by copy 0 in the RTL, the copy count passes, because the disagreement check still reads all three copies, and ``tmr-gate`` fails 40 of its 199 checks.
+
+The routed register file holds the gains and thresholds of module 0 only (see Gandaki-CONC layout, Units and sizes), so ``tmr-check-routed`` expects 1933 bits: the 49 control bits, the 252 per-module bits and 34 bits for each of 48 cells.
 
 Design decisions
 ----------------

@@ -92,7 +92,7 @@ Second review of the plan
      - The three copies of a triplicated register have the same clock, reset and next value, so synthesis may merge them and reduce the voter to a wire. No RTL test or equivalence check would notice.
      - serious
      - Every copy is its own preserved wrapper (``gdk_tmr_copy``) with keep attributes, and the synthesized netlist is checked for three flops per bit and simulated with forced upsets.
-     - ``make tmr-check`` (5197 bits, three distinct flops each), ``make tmr-gate``, ``regs/forced_upset``, ``top/upsets``. The check runs on the synthesized register file. The routed netlist has not been checked, because layout is not run yet.
+     - ``make tmr-check`` (5197 bits, three distinct flops each), ``make tmr-gate``, ``regs/forced_upset``, ``top/upsets``, and on the routed register file at its one-module size ``make tmr-check-routed`` and ``make tmr-gate-routed``.
    * - DR-14
      - A lane that repeats one word stays locked at the old delay, its headers mismatch by one crossing from then on, and its cells stay zero until a link reset.
      - serious

@@ -1,7 +1,7 @@
 Test plan
 =========
 
-Every unit has its own testbench, the whole chip is tested at its pins by two top-level testbenches, and the synthesized register file is checked for its triplication. Every run is self-checking on a fixed seed, prints ``TEST PASSED: <name> checks=<n>`` when it passes and fails on any mismatch, on an assertion or on its cycle watchdog. ``make test`` runs every line of every ``tests.txt`` under ``dv/``, ``make targets`` runs ``dv/top/targets.txt``, and ``make tmr-check`` and ``make tmr-gate`` run the netlist checks.
+Every unit has its own testbench, the whole chip is tested at its pins by two top-level testbenches, and the synthesized and routed netlists are tested and proved equivalent to the RTL. Every run is self-checking on a fixed seed, prints ``TEST PASSED: <name> checks=<n>`` when it passes and fails on any mismatch, on an assertion or on its cycle watchdog. ``make test`` runs every line of every ``tests.txt`` under ``dv/``, ``make targets`` runs ``dv/top/targets.txt``, and the netlist targets are listed under `Netlist tests`_.
 
 Unit tests
 ----------
@@ -287,6 +287,114 @@ Test                           What it covers
 
 The runs are listed in ``dv/regs/tests.txt``. The default build runs every test, the minimal build runs ``reset_values``, ``write_read`` and ``config_error``, and the ``reset_values`` and ``first_cycle_after_reset`` runs also start once from a random initial state.
 
+Netlist tests
+-------------
+
+The netlist tests run outside CI, on netlists that synthesis and layout leave under ``build/``. Each one fails when its netlist is missing. They run in the simulator with the PDK cell models and ``-nospecify``, in four states and from x, or in Yosys and the equivalence checker.
+
+=======================  ==========================================  ====================================================
+Target                   Netlist                                     Check
+=======================  ==========================================  ====================================================
+``tmr-check``            register file synthesized alone             three distinct flops for every triplicated bit
+``tmr-check-routed``     routed register file                        the same
+``tmr-gate``             register file synthesized alone             forced upsets are outvoted, repaired and counted
+``tmr-gate-routed``      routed register file                        the same, one flop per target
+``gate-top``             default build, ``make synth``               one top-level run checked by the reference model
+``gate-xstart``          default build, ``make synth``               known outputs after a reset from x
+``pnr-eqcheck``          routed netlist of every laid-out unit       equivalence with the unit's RTL
+``pnr-eqcheck-synth``    synthesized netlist of every laid-out unit  the same
+=======================  ==========================================  ====================================================
+
+The routed register file is ``build/pnr/regfile/final.v`` (``TMR_ROUTED``), and ``GATE_NETLIST`` names another netlist for ``gate-top`` and ``gate-xstart``.
+
+Copy count
+~~~~~~~~~~
+
+``syn/tmr_check.tcl`` runs in Yosys. It reads the netlist with the cell library as black boxes and flattens it. A flop is a library cell with a ``CLK`` input and a ``Q`` output, and a copy flop is one whose path holds ``g_copy[<c>].u_copy``. Its register and bit are the path without that level, with the ``/`` of a routed netlist read as ``.``. The check fails unless it finds the number of bits that the register map gives at the size of the netlist (``TMR_BITS`` and ``TMR_ROUTED_BITS``, counted in the architecture note), each held by exactly one flop of copy 0, 1 and 2, and unless every net driven by a cell inside a copy has a reader. A bit that resets to one is stored inverted, with an inverter on each side of its flop inside the copy, so the read check covers every cell of the copy and not only the flops.
+
+The copy count does not look at the voter. A voter that passes one copy through still reads the other two copies in the disagreement check, so the copy count passes it, and ``tmr-gate`` is the check that finds it.
+
+Gate-level upsets
+~~~~~~~~~~~~~~~~~
+
+``dv/gate/tb_gdk_tmr_gate.sv`` is described with the triplicated registers in the architecture note. The routed register file is flat, so its copies have no ports. With ``GDK_FLAT_NETLIST`` the testbench upsets one flop of each target (gain 5 bit 3, gain 30 bit 11, threshold 47 bit 9, threshold 0 bit 21, mask 1 bit 40 and ``RptPeriod`` bit 0) by forcing its ``Q`` pin to the complement for one rising edge. The cells lie in module 0, because the routed register file holds the gains and thresholds of that module only. Bits that reset to one are stored inverted, so the flop is compared with the same flop of another copy rather than with the register value. The voted value, the repair and the upset counter are checked as in the hierarchical netlist.
+
+Top-level netlist test
+~~~~~~~~~~~~~~~~~~~~~~
+
+``gate-top`` runs ``tb_top`` on seed 2 with ``+TEST=profiles +CROSSINGS=200``, which brings the chip up over I2C and sends 40 crossings each of quiet, Poisson, burst, hot-channel and saturated traffic. The netlist of ``gdk_conc`` and the cell models replace the RTL, and the reference model checks every row as in the RTL runs. The file list ``dv/gate/tb_top_netlist.f`` sets ``GDK_NETLIST``, which drops the configuration parameter that the netlist does not have and the forced upsets that name RTL flops. A test that asks for an upset fails in that build.
+
+Start from x
+~~~~~~~~~~~~
+
+``dv/gate/tb_gdk_xstart.sv`` drives every input of ``gdk_conc`` to a known value and holds ``rst_n`` low from time zero, with no random initial state. At every falling edge of the 4 reset cycles and the 6 cycles after them, ``out_strobe`` and ``i2c_sda_low`` must be 0. The testbench then sends a strobe with the idle command in the first cycle of each of 40 crossings. ``out_strobe`` must be 1 in the first cycle of every crossing from crossing 2 on and 0 in every other cycle, every bit of ``out_word`` must be known in both cycles of those crossings, and every eighth row must carry a status word with sync ``0xBC``, count 62 and its index. The testbench also passes on the RTL.
+
+Equivalence of the laid-out units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Layout takes the chip unit by unit. Each line of ``syn/layout/units.txt`` names a unit, its top module and its file list, and layout leaves the synthesized netlist, the routed netlist and the stage files of synthesis in ``build/pnr/<unit>/``. For every unit ``pnr-eqcheck`` writes a reference of the unit's RTL from the same file list, so at the size that was laid out, and proves the routed netlist equal to it with the stage files as hints. ``pnr-eqcheck-synth`` does the same for the synthesized netlist, and ``EQ_UNITS`` picks units by name.
+
+- The one clock is ``clk``, and the registers are compared freely, not one to one, because synthesis may merge or copy them.
+- Every power-up state of the netlist must act as some power-up state of the RTL.
+- Where the reference holds x, which a read past the end of an array or a ``unique case`` without default gives, the x is taken as a don't-care, and the result line says so.
+- The routed netlists hold no fill cells. Fill, decap and antenna cells are library cells without logic, and a netlist of the timing unit with such cells added was proved as well.
+- Each unit has a wall-clock budget of ``EQ_BUDGET`` seconds (3600). A missing netlist or stage folder, a reference that cannot be written, a difference and a run that ends without an answer all fail.
+
+Checks of the checks
+~~~~~~~~~~~~~~~~~~~~
+
+Each check was run once on a faulty copy of its netlist, or of the RTL for the voter, under ``build/``, and each failed. None of these faults is kept in the repository.
+
+===================  ================================================================  ==============================
+Check                Fault in the copy                                                 Result
+===================  ================================================================  ==============================
+``tmr-check``        copy 2 of ``RptPeriod`` removed, its outputs tied to copy 0       fails on 8 bits
+``tmr-check``        the outputs of copy 1 of ``RptPeriod`` left unread                fails on 8 cells of the copy
+``tmr-gate``         the voter of every register replaced by copy 0 in the RTL         fails 40 of 199 checks
+``tmr-gate-routed``  one upset flop no longer refreshed (its ``D`` tied to its ``Q``)  fails 9 of 199 checks
+``gate-top``         bit 5 of ``out_word`` inverted                                    fails in row 0
+``gate-xstart``      the ``out_strobe`` flop without reset, holding its value          fails in the first reset cycle
+``pnr-eqcheck``      one NAND2 of the timing unit replaced by a NOR2                   not equivalent (exit 1)
+===================  ================================================================  ==============================
+
+Results
+~~~~~~~
+
+Each figure below was taken with the make target named in it, on the shared machine with other jobs running, so the run times are rough. The units were proved on the outputs of one layout run of every unit. The timing unit was being laid out again while ``pnr-eqcheck`` ran over all units, so that run proved 12 of 13, and a second run with ``EQ_UNITS=timing`` proved the timing unit.
+
+=====================  ======================================================  ==========
+Target                 Result                                                  Run time
+=====================  ======================================================  ==========
+``tmr-check``          5197 of 5197 bits held by three distinct flops          34 s
+``tmr-check-routed``   1933 of 1933 bits held by three distinct flops          24 s
+``tmr-gate``           passed, 199 checks over 24 upsets                       24 s
+``tmr-gate-routed``    passed, 199 checks over 24 upsets                       2 s
+``gate-top``           passed, 42,281 checks                                   2 min 44 s
+``gate-xstart``        passed, 171 checks                                      15 s
+``pnr-eqcheck``        13 of 13 routed units equivalent                        4 min
+``pnr-eqcheck-synth``  13 of 13 synthesized units equivalent                   3 min 18 s
+=====================  ======================================================  ==========
+
+==================  =====================  ===========  ===========  ====================
+Unit                Laid out               Routed       Synthesized  x of the RTL
+==================  =====================  ===========  ===========  ====================
+timing              whole                  1 s          0 s          none
+I2C target          whole                  2 s          1 s          don't-care
+register file       1 module               57 s         30 s         none
+aligner             1 module               18 s         17 s         none
+calibration         whole                  33 s         19 s         none
+selector            whole                  17 s         8 s          none
+best choice         whole                  16 s         24 s         don't-care
+super trigger cell  whole                  7 s          10 s         none
+repeater            whole                  3 s          5 s          none
+packer              whole                  25 s         35 s         don't-care
+allocator           whole                  5 s          7 s          don't-care
+buffer              96 words               46 s         35 s         none
+output formatter    whole                  3 s          4 s          none
+==================  =====================  ===========  ===========  ====================
+
+The time of each unit is the time of its proof in the equivalence checker. Every proof ended with exit 0.
+
 Mutation check
 --------------
 
@@ -385,4 +493,7 @@ Known gaps
 
 - Line and branch coverage is not measured yet, and the cover points above are printed by each run but not yet summed over the suite by a make target.
 - The formal proofs on the allocator and buffer in the proof build are not written yet.
-- The netlist checks run on the synthesized register file. The routed netlist and the top-level netlist test are not run, because layout is not run yet.
+- The register file, the aligner and the buffer are laid out at reduced sizes (see Gandaki-CONC layout), so their routed netlists are proved and tested at those sizes only. The chip as a whole is proved by no equivalence check, only unit by unit, and the connections between units are covered by the top-level netlist test alone.
+- The top-level netlist test is one run of one test. It runs without timing (``-nospecify``) and without forced upsets, and only on the default build.
+- The packer, the allocator, the best-choice unit and the I2C target are proved with the x of their RTL as a don't-care. The x comes from reads past the end of an array and from a ``unique case`` without default, and the proof then says nothing about the values the netlist gives there.
+- The copy count does not check the voter, which only the gate-level upset test covers.
