@@ -180,7 +180,14 @@ Fixed-length modes
 The packer knows each module's count when ``sel.valid`` comes, so the allocation request is sized by mode in the same cycle as for threshold packets. Best choice sends ``N``, the super trigger cell 12 and the repeater 26 fields or none. In the word-assembly cycle the packer takes the fields of the module's mode in place of the compacted fields, so the header, sum code, truncation and write path are shared by all modes.
 
 Best choice
-  Each module has its own sorter, which takes half 0 in ``a + 3`` and half 1 in ``a + 4``. An entry is the 7-bit code and the inverted address, and a masked cell enters as the all-zero entry, which ranks last and reads as the empty field (address 63, code 0). Three odd-even sorts of eight, merged into a sorted 16 and a sorted 8, give the top 16 of each half in three stages. The fourth stage merges the two halves and keeps the top 16, and the result is held in ``a + 8`` and ``a + 9``. Every stage has five compare-and-swap levels, 177 compare-and-swap elements per module. The last merge is not shared between modules, because a shared merge would need another hold register for module 2 and would save only a few percent of the unit.
+  Each module has its own sorter, which takes half 0 in ``a + 3`` and half 1 in ``a + 4``. An entry is the 7-bit code and the inverted address, and a masked cell enters as the all-zero entry, which ranks last and reads as the empty field (address 63, code 0). The sorter places entries by rank instead of passing them through compare-and-swap levels, so every stage has a single compare and a selection in its path.
+
+  - Stage 1 splits the half into three groups of eight and ranks each entry in its group by the count of entries above it.
+  - Stage 2 places each group by rank and merges groups 0 and 1 into a sorted 16.
+  - Stage 3 merges that list with group 2 and keeps the top 16 of the half.
+  - Stage 4 merges the two halves and keeps the top 16, and the result is held in ``a + 8`` and ``a + 9``.
+
+  A merge places each entry of one sorted list at its own position plus the number of entries of the other list ranked above it. The two entries of every compare come from a group or list whose address order is known, so an 8-bit compare of the open flag and the code decides the rank and a tie goes to the lower address. A module takes 384 such compares. The first stage takes its half select from a local flop, set in the cycle after each half 0, because the half select of calibration drives many loads. The last merge is not shared between modules, because a shared merge would need another hold register for module 2 and would save only a few percent of the unit.
 
 Super trigger cell
   Each arriving half is reduced in one cycle per group of four cells: the sum of ``calibrated >> 4``, its 8-bit code and the index of the largest cell. Only the coded 10 bits per group are delayed. Modules 0 and 1 are loaded in ``a + 6`` and module 2 a cycle later, so each is held exactly in the cycles the packer reads it.

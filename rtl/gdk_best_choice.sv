@@ -17,15 +17,16 @@ module gdk_best_choice
 
   localparam int unsigned ListSize = MaxBcCount;
   localparam int unsigned GroupSize = 8;
-  localparam int unsigned GroupLayers = 6;
+  localparam int unsigned GroupRankW = $clog2(GroupSize);
 
-  // The key is the whole entry, so a plain compare ranks higher codes first and
-  // lower addresses next.
+  // The whole entry is the sort key, so higher codes rank first and lower addresses next
   typedef struct packed {
     logic [CodeW-1:0]     code;
     logic [CellAddrW-1:0] inverse_address;
   } entry_t;
 
+  typedef entry_t [GroupSize-1:0] group_t;
+  typedef logic [GroupSize-1:0][GroupRankW-1:0] group_rank_t;
   typedef entry_t [HalfCells-1:0] half_t;
   typedef entry_t [ListSize-1:0] list_t;
 
@@ -37,86 +38,97 @@ module gdk_best_choice
     $error("gdk_best_choice: the network is built for three groups of %0d per half", GroupSize);
   end
 
-  // Compare and exchange two positions in every group, the larger to the lower position
-  function automatic half_t exchange(input half_t entries, input int unsigned low,
-                                     input int unsigned high);
-    half_t result;
-    result = entries;
-    for (int unsigned group = 0; group < HalfCells / GroupSize; group++) begin
-      if (entries[GroupSize*group+high] > entries[GroupSize*group+low]) begin
-        result[GroupSize*group+low]  = entries[GroupSize*group+high];
-        result[GroupSize*group+high] = entries[GroupSize*group+low];
+  // Every compare is made between entries whose address order is known from where they sit,
+  // so an 8-bit compare of the open flag and the code decides the rank. A tie goes to the
+  // lower address.
+  function automatic logic [CodeW:0] rank_key(input entry_t entry);
+    return {entry.inverse_address != '0, entry.code};
+  endfunction
+
+  // Rank of each of eight entries in address order, the count of entries ranked above it
+  function automatic group_rank_t group_rank(input group_t entries);
+    group_rank_t rank;
+    logic [GroupSize-1:0][GroupSize-1:0] above;  // [index][other]: other ranks above index
+
+    above = '0;
+    for (int unsigned high = 1; high < GroupSize; high++) begin
+      for (int unsigned low = 0; low < high; low++) begin
+        above[low][high] = rank_key(entries[high]) > rank_key(entries[low]);
+        above[high][low] = !above[low][high];
+      end
+    end
+
+    for (int unsigned index = 0; index < GroupSize; index++) begin
+      rank[index] = GroupRankW'($countones(above[index]));
+    end
+    return rank;
+  endfunction
+
+  // Eight entries placed by rank, which gives a descending group
+  function automatic group_t group_place(input group_t entries, input group_rank_t rank);
+    group_t result;
+    result = '0;
+    for (int unsigned position = 0; position < GroupSize; position++) begin
+      for (int unsigned index = 0; index < GroupSize; index++) begin
+        if (rank[index] == GroupRankW'(position)) begin
+          result[position] = result[position] | entries[index];
+        end
       end
     end
     return result;
   endfunction
 
-  // Odd-even merge sort of eight in six layers, descending
-  function automatic half_t group_layer(input half_t entries, input int unsigned layer);
-    half_t result;
-    result = entries;
-    case (layer)
-      0: begin
-        result = exchange(result, 0, 1);
-        result = exchange(result, 2, 3);
-        result = exchange(result, 4, 5);
-        result = exchange(result, 6, 7);
-      end
-      1: begin
-        result = exchange(result, 0, 2);
-        result = exchange(result, 1, 3);
-        result = exchange(result, 4, 6);
-        result = exchange(result, 5, 7);
-      end
-      2: begin
-        result = exchange(result, 1, 2);
-        result = exchange(result, 5, 6);
-      end
-      3: begin
-        result = exchange(result, 0, 4);
-        result = exchange(result, 1, 5);
-        result = exchange(result, 2, 6);
-        result = exchange(result, 3, 7);
-      end
-      4: begin
-        result = exchange(result, 2, 4);
-        result = exchange(result, 3, 5);
-      end
-      default: begin
-        result = exchange(result, 1, 2);
-        result = exchange(result, 3, 4);
-        result = exchange(result, 5, 6);
-      end
-    endcase
-    return result;
-  endfunction
-
-  // One descending pass of a bitonic merge
-  function automatic list_t list_pass(input list_t entries, input int unsigned distance_log);
+  // Top of two descending lists, the first holding the lower addresses. An entry lands at its own
+  // position plus the number of entries of the other list ranked above it.
+  function automatic list_t merge_top(input list_t first, input int unsigned first_size,
+                                      input list_t second, input int unsigned second_size);
     list_t result;
-    result = entries;
+    logic [ListSize-1:0][ListSize-1:0] second_above;  // [first][second]
+    logic [ListSize-1:0][ListSize+1:0] first_behind;  // [first][count]: count seconds above
+    logic [ListSize-1:0][ListSize+1:0] second_behind;  // [second][count]: count firsts at or above
+
+    for (int unsigned low = 0; low < ListSize; low++) begin
+      for (int unsigned high = 0; high < ListSize; high++) begin
+        second_above[low][high] = rank_key(second[high]) > rank_key(first[low]);
+      end
+    end
+
+    // Thermometer counts, because both lists are sorted
+    first_behind  = '0;
+    second_behind = '0;
     for (int unsigned index = 0; index < ListSize; index++) begin
-      int unsigned partner;
-      partner = index ^ (1 << distance_log);
-      if (partner > index && entries[partner] > entries[index]) begin
-        result[index]   = entries[partner];
-        result[partner] = entries[index];
+      if (index < first_size) begin
+        first_behind[index][0] = 1'b1;
+        for (int unsigned count = 1; count <= second_size; count++) begin
+          first_behind[index][count] = second_above[index][count-1];
+        end
+      end
+      if (index < second_size) begin
+        second_behind[index][0] = 1'b1;
+        for (int unsigned count = 1; count <= first_size; count++) begin
+          second_behind[index][count] = !second_above[count-1][index];
+        end
       end
     end
-    return result;
-  endfunction
 
-  // Top half of a bitonic sequence, sorted descending
-  function automatic list_t bitonic_clean(input list_t entries);
-    list_t result;
-    result = entries;
-    for (int distance_log = $clog2(ListSize) - 1; distance_log >= 0; distance_log--) begin
-      result = list_pass(result, distance_log);
+    result = '0;
+    for (int unsigned position = 0; position < ListSize; position++) begin
+      for (int unsigned index = 0; index <= position; index++) begin
+        if (first_behind[index][position-index] && !first_behind[index][position-index+1]) begin
+          result[position] = result[position] | first[index];
+        end
+        if (second_behind[index][position-index] && !second_behind[index][position-index+1]) begin
+          result[position] = result[position] | second[index];
+        end
+      end
     end
     return result;
   endfunction
 
   // CONTROL PIPELINE
+  // cell_half repeats cal.valid && !cal.half of the cycle before, which equals cal.half in every
+  // valid cycle. The local flop keeps the wide half-select net of calibration off the first stage.
+  logic              cell_half;
   logic              stage1_valid;
   logic              stage1_half;
   logic              stage2_valid;
@@ -129,6 +141,7 @@ module gdk_best_choice
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      cell_half    <= 1'b0;
       stage1_valid <= 1'b0;
       stage1_half  <= 1'b0;
       stage2_valid <= 1'b0;
@@ -136,6 +149,7 @@ module gdk_best_choice
       merge_valid  <= 1'b0;
       fields_valid <= 1'b0;
     end else begin
+      cell_half    <= cal.valid && !cal.half;
       stage1_valid <= cal.valid;
       stage1_half  <= cal.half;
       stage2_valid <= stage1_valid;
@@ -161,8 +175,10 @@ module gdk_best_choice
   for (genvar m = 0; m < MaxModules; m++) begin : g_module
     if (m < CFG.modules) begin : g_built
       half_t cell_entry;
-      half_t group_sorted;
+      group_rank_t [HalfCells/GroupSize-1:0] cell_rank;
       half_t stage1_entry;
+      group_rank_t [HalfCells/GroupSize-1:0] stage1_rank;
+      half_t group_sorted;
       half_t group_merged;
       half_t stage2_entry;
       list_t half_top;
@@ -178,7 +194,7 @@ module gdk_best_choice
       always_comb begin
         for (int unsigned c = 0; c < HalfCells; c++) begin
           int unsigned address;
-          address = c + (cal.half ? HalfCells : 0);
+          address = c + (cell_half ? HalfCells : 0);
           cell_entry[c] = '0;
           if (!cal.token.mask[m][address] && address < CFG.cells) begin
             cell_entry[c].code = cal.code[m][c];
@@ -187,36 +203,36 @@ module gdk_best_choice
         end
       end
 
-      // GROUPS OF EIGHT, FIRST FIVE LEVELS
+      // RANKS IN GROUPS OF EIGHT
       always_comb begin
-        group_sorted = cell_entry;
-        for (int unsigned layer = 0; layer < GroupLayers - 1; layer++) begin
-          group_sorted = group_layer(group_sorted, layer);
+        for (int unsigned group = 0; group < HalfCells / GroupSize; group++) begin
+          cell_rank[group] = group_rank(cell_entry[GroupSize*group+:GroupSize]);
         end
       end
 
       always_ff @(posedge clk) begin
-        stage1_entry <= group_sorted;
+        stage1_entry <= cell_entry;
+        stage1_rank  <= cell_rank;
       end
 
-      // LAST GROUP LEVEL, MERGE OF GROUPS 0 AND 1
-      // Both groups are descending, so group 1 is paired in reverse to form a bitonic sequence.
+      // GROUPS PLACED, MERGE OF GROUPS 0 AND 1
       always_comb begin
-        half_t grouped;
+        list_t first;
+        list_t second;
         list_t pair;
-        grouped = group_layer(stage1_entry, GroupLayers - 1);
+        for (int unsigned group = 0; group < HalfCells / GroupSize; group++) begin
+          group_sorted[GroupSize*group+:GroupSize] =
+              group_place(stage1_entry[GroupSize*group+:GroupSize], stage1_rank[group]);
+        end
+
+        first  = '0;
+        second = '0;
         for (int unsigned index = 0; index < GroupSize; index++) begin
-          entry_t first;
-          entry_t second;
-          first = grouped[index];
-          second = grouped[ListSize-1-index];
-          pair[index] = (second > first) ? second : first;
-          pair[GroupSize+index] = (second > first) ? first : second;
+          first[index]  = group_sorted[index];
+          second[index] = group_sorted[GroupSize+index];
         end
-        for (int distance_log = $clog2(GroupSize) - 1; distance_log >= 0; distance_log--) begin
-          pair = list_pass(pair, distance_log);
-        end
-        group_merged = grouped;
+        pair = merge_top(first, GroupSize, second, GroupSize);
+        group_merged = group_sorted;
         for (int unsigned index = 0; index < ListSize; index++) begin
           group_merged[index] = pair[index];
         end
@@ -228,18 +244,16 @@ module gdk_best_choice
 
       // TOP SIXTEEN OF THE HALF
       always_comb begin
-        list_t folded;
+        list_t pair;
+        list_t last_group;
+        last_group = '0;
         for (int unsigned index = 0; index < ListSize; index++) begin
-          folded[index] = stage2_entry[index];
+          pair[index] = stage2_entry[index];
         end
-        for (int unsigned index = GroupSize; index < ListSize; index++) begin
-          entry_t other;
-          other = stage2_entry[ListSize+ListSize-1-index];
-          if (other > folded[index]) begin
-            folded[index] = other;
-          end
+        for (int unsigned index = 0; index < GroupSize; index++) begin
+          last_group[index] = stage2_entry[ListSize+index];
         end
-        half_top = bitonic_clean(folded);
+        half_top = merge_top(pair, ListSize, last_group, GroupSize);
       end
 
       always_ff @(posedge clk) begin
@@ -253,12 +267,7 @@ module gdk_best_choice
 
       // MERGE OF THE HALVES
       always_comb begin
-        list_t folded;
-        for (int unsigned index = 0; index < ListSize; index++) begin
-          folded[index] = (sorted_half1[ListSize-1-index] > sorted_half0[index]) ?
-              sorted_half1[ListSize-1-index] : sorted_half0[index];
-        end
-        merged = bitonic_clean(folded);
+        merged = merge_top(sorted_half0, ListSize, sorted_half1, ListSize);
 
         for (int unsigned f = 0; f < ListSize; f++) begin
           if (f >= merge_count) begin
@@ -349,6 +358,9 @@ module gdk_best_choice
   assert property (@(posedge clk) disable iff (!rst_n) cal.valid && cal.half |-> $stable(
       cal.token
   ));
+
+  half_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) cal.valid |-> cell_half == cal.half);
 
   field_count :
   assert property (@(posedge clk) disable iff (!rst_n)
