@@ -20,6 +20,7 @@ module gdk_stc
 
   localparam int unsigned GroupsPerHalf = HalfCells / CellsPerLane;
   localparam int unsigned ScaledW = CalW - 4;
+  localparam int unsigned PairSumW = ScaledW + 1;
   localparam int unsigned GroupSumW = ScaledW + $clog2(CellsPerLane);
   localparam int unsigned LateModule = 2;  // module 2 leaves the packer one cycle after 0 and 1
   localparam int unsigned ZeroW = FieldW - SumCodeW - StcIndexW;
@@ -30,9 +31,14 @@ module gdk_stc
   } group_t;
 
   typedef struct packed {
+    logic [1:0][PairSumW-1:0] pair_sum;  // cells 0 and 1, cells 2 and 3
+    logic [StcIndexW-1:0]     index;
+  } partial_t;
+
+  typedef struct packed {
     logic [GroupSumW-1:0] sum;
     logic [StcIndexW-1:0] index;
-  } partial_t;
+  } summed_t;
 
   typedef logic [CellsPerLane-1:0][CalW-1:0] cells_t;
 
@@ -40,40 +46,70 @@ module gdk_stc
     $error("gdk_stc: groups are built for %0d cells on %0d lanes", MaxCells, LanesPerModule);
   end
 
-  // A masked cell enters both the sum and the index as 0. The index tree keeps the lower
-  // position unless the upper one is strictly larger, which gives the lowest tie.
+  // A masked cell enters both the sum and the index as 0. The largest cell is found from all six
+  // compares at once. A cell wins when it is above every lower position and not below any higher
+  // one, which gives the lowest position on a tie.
   function automatic partial_t reduce_group(input cells_t value,
                                             input logic [CellsPerLane-1:0] mask);
-    cells_t                                     masked;
-    logic     [CellsPerLane-1:0][GroupSumW-1:0] term;
-    logic                                       low_pick;
-    logic                                       high_pick;
-    logic     [        CalW-1:0]                low_max;
-    logic     [        CalW-1:0]                high_max;
-    partial_t                                   partial;
+    cells_t                                        masked;
+    logic     [CellsPerLane-1:0][   GroupSumW-1:0] term;
+    logic     [CellsPerLane-1:0][CellsPerLane-1:0] above;  // [low][high]: high above low
+    logic                                          largest;
+    partial_t                                      partial;
 
     for (int unsigned position = 0; position < CellsPerLane; position++) begin
       masked[position] = mask[position] ? '0 : value[position];
-      term[position]   = GroupSumW'(masked[position][CalW-1:4]);
+      term[position]   = GroupSumW'(value[position][CalW-1:4]);
     end
 
-    low_pick = masked[1] > masked[0];
-    high_pick = masked[3] > masked[2];
-    low_max = low_pick ? masked[1] : masked[0];
-    high_max = high_pick ? masked[3] : masked[2];
+    above = '0;
+    for (int unsigned high = 1; high < CellsPerLane; high++) begin
+      for (int unsigned low = 0; low < high; low++) begin
+        above[low][high] = masked[high] > masked[low];
+      end
+    end
 
-    partial.sum = (term[0] + term[1]) + (term[2] + term[3]);
-    partial.index = (high_max > low_max) ? {1'b1, high_pick} : {1'b0, low_pick};
+    // Position 0 is the largest when no other position wins
+    partial.index = '0;
+    for (int unsigned position = 1; position < CellsPerLane; position++) begin
+      largest = 1'b1;
+      for (int unsigned other = 0; other < CellsPerLane; other++) begin
+        if (other < position && !above[other][position]) begin
+          largest = 1'b0;
+        end
+        if (other > position && above[position][other]) begin
+          largest = 1'b0;
+        end
+      end
+      if (largest) begin
+        partial.index = StcIndexW'(position);
+      end
+    end
+
+    // The masks pick each pair sum after its adder, which keeps them off the carry chain
+    for (int unsigned pair = 0; pair < 2; pair++) begin
+      case (mask[2*pair+:2])
+        2'b00:   partial.pair_sum[pair] = PairSumW'(term[2*pair] + term[2*pair+1]);
+        2'b01:   partial.pair_sum[pair] = PairSumW'(term[2*pair+1]);
+        2'b10:   partial.pair_sum[pair] = PairSumW'(term[2*pair]);
+        default: partial.pair_sum[pair] = '0;
+      endcase
+    end
     return partial;
   endfunction
 
   // LOAD STROBES
+  // cell_half repeats cal.valid && !cal.half of the cycle before, which equals cal.half in every
+  // valid cycle. The local flop keeps the wide half-select net of calibration off the reduction.
+  logic       cell_half;
   logic [3:1] half_one_delay;  // half 1 seen one to three cycles ago
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      cell_half      <= 1'b0;
       half_one_delay <= '0;
     end else begin
+      cell_half      <= cal.valid && !cal.half;
       half_one_delay <= {half_one_delay[2:1], cal.valid && cal.half};
     end
   end
@@ -85,52 +121,69 @@ module gdk_stc
     if (m < CFG.modules) begin : g_used
       logic     [    HalfCells-1:0] mask;
       partial_t [GroupsPerHalf-1:0] reduced;
+      partial_t [GroupsPerHalf-1:0] reduced_q;
+      summed_t  [GroupsPerHalf-1:0] summed;
+      summed_t  [GroupsPerHalf-1:0] summed_q;
       group_t   [GroupsPerHalf-1:0] coded;
-      group_t   [GroupsPerHalf-1:0] half_q1;
       group_t   [GroupsPerHalf-1:0] half_q2;
-      group_t   [GroupsPerHalf-1:0] half_q3;
       group_t   [    StcFields-1:0] result;
 
       // REDUCE THE ARRIVING HALF
-      assign mask = cal.half ? cal.token.mask[m][MaxCells-1:HalfCells] :
+      assign mask = cell_half ? cal.token.mask[m][MaxCells-1:HalfCells] :
           cal.token.mask[m][HalfCells-1:0];
 
       for (genvar g = 0; g < GroupsPerHalf; g++) begin : g_group
         assign reduced[g] = reduce_group(
             cal.value[m][CellsPerLane*g+:CellsPerLane], mask[CellsPerLane*g+:CellsPerLane]
         );
-        assign coded[g].sum_code = compress_sum(SumW'(reduced[g].sum));
-        assign coded[g].index = reduced[g].index;
+      end
+
+      // GROUP SUMS AND CODES
+      // The pair sums are added in the cycle after the reduction and coded in the next, so
+      // each cycle has a single adder or the coding. The result register takes the codes of
+      // half 1 as they are formed, which leaves the half delay as long as before.
+      always_ff @(posedge clk) begin
+        reduced_q <= reduced;
+      end
+
+      for (genvar g = 0; g < GroupsPerHalf; g++) begin : g_code
+        assign summed[g].sum = GroupSumW'(reduced_q[g].pair_sum[0]) +
+            GroupSumW'(reduced_q[g].pair_sum[1]);
+        assign summed[g].index = reduced_q[g].index;
+        assign coded[g].sum_code = compress_sum(SumW'(summed_q[g].sum));
+        assign coded[g].index = summed_q[g].index;
+      end
+
+      always_ff @(posedge clk) begin
+        summed_q <= summed;
       end
 
       // HALF DELAY
-      // Coded halves shift every cycle. Half 0 of a crossing sits one stage behind its
-      // half 1, so the pair in (q2, q3) or (q3, q4) is one whole crossing.
+      // Half 0 of a crossing is coded one cycle before its half 1, so the pair in
+      // (coded, q2) or (q2, q3) is one whole crossing.
       always_ff @(posedge clk) begin
-        half_q1 <= coded;
-        half_q2 <= half_q1;
-        half_q3 <= half_q2;
+        half_q2 <= coded;
       end
 
       // RESULT REGISTER
       // Modules 0 and 1 load in a + 6 and hold through a + 8, module 2 loads a cycle later
       // and holds through a + 9. The early load saves a stage of 60 flops per module.
       if (m == LateModule) begin : g_late
-        group_t [GroupsPerHalf-1:0] half_q4;
+        group_t [GroupsPerHalf-1:0] half_q3;
 
         always_ff @(posedge clk) begin
-          half_q4 <= half_q3;
+          half_q3 <= half_q2;
         end
 
         always_ff @(posedge clk) begin
           if (half_one_delay[3]) begin
-            result <= {half_q3, half_q4};
+            result <= {half_q2, half_q3};
           end
         end
       end else begin : g_early
         always_ff @(posedge clk) begin
           if (half_one_delay[2]) begin
-            result <= {half_q2, half_q3};
+            result <= {coded, half_q2};
           end
         end
       end
@@ -162,6 +215,9 @@ module gdk_stc
   assert property (@(posedge clk) disable iff (!rst_n) cal.valid && cal.half |-> $past(
       cal.valid && !cal.half
   ));
+
+  half_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) cal.valid |-> cell_half == cal.half);
 
   mask_holds :
   assert property (@(posedge clk) disable iff (!rst_n) cal.valid && !cal.half |=> $stable(
