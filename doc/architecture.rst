@@ -138,7 +138,7 @@ Every unit takes its crossing boundary from ``tick.first`` and from nothing else
 Pipeline
 --------
 
-The aligner hands calibration all 36 words of a crossing in a ``tick.first`` cycle. Calibration takes the first half of every module in that cycle and the second half in the next, so 72 multipliers serve 144 cells. The module sum stays in carry-save form through calibration, and one 24-bit adder resolves it on the way into the selector. The kept count of half 0 is formed a cycle before that of half 1. The packer compacts modules 0 and 2 in pipeline A and module 1 in pipeline B, each a prefix count feeding a six-level log shifter at two levels a cycle, and forms the module-sum code in the first compaction cycle. The writes land in the cycle before and the cycle of a ``tick.first``, so modules 0 and 1 leave in the very next row.
+The aligner hands calibration all 36 words of a crossing in a ``tick.first`` cycle. Calibration takes the first half of every module in that cycle and the second half in the next, so 72 multipliers serve 144 cells. The half select that steers the codes and gains into the multipliers is kept in one flop per cell, because a single flop would drive the multiplexers of all 72 cells. The module sum stays in carry-save form through calibration, and one 24-bit adder resolves it on the way into the selector. The kept count of half 0 is formed a cycle before that of half 1. The packer compacts modules 0 and 2 in pipeline A and module 1 in pipeline B, each a prefix count feeding a six-level log shifter at two levels a cycle, and forms the module-sum code in the first compaction cycle. The writes land in the cycle before and the cycle of a ``tick.first``, so modules 0 and 1 leave in the very next row.
 
 =======================  ==================================================================
 Cycle                    Step

@@ -20,8 +20,9 @@ module gdk_calib
 
   // HALF SEQUENCE
   // Half 0 is taken in the aligned.valid cycle and half 1 in the next, while the
-  // words and token still hold.
-  logic second;
+  // words and token still hold. The half select drives the code and gain multiplexers
+  // of all 72 cells, so each cell has its own kept copy of it.
+  (* keep = "true" *) logic [MaxModules*HalfCells-1:0] second;
   logic [2:1] valid_q;
   logic [2:1] half_q;
   gdk_token_t token_q1;
@@ -35,15 +36,15 @@ module gdk_calib
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      second    <= 1'b0;
+      second    <= '0;
       valid_q   <= '0;
       half_q    <= '0;
       cal_valid <= 1'b0;
       cal_half  <= 1'b0;
     end else begin
-      second    <= aligned.valid;
-      valid_q   <= {valid_q[1], aligned.valid || second};
-      half_q    <= {half_q[1], second};
+      second    <= {(MaxModules * HalfCells) {aligned.valid}};
+      valid_q   <= {valid_q[1], aligned.valid || second[0]};
+      half_q    <= {half_q[1], second[0]};
       cal_valid <= valid_q[2];
       cal_half  <= half_q[2];
     end
@@ -65,12 +66,14 @@ module gdk_calib
       localparam int unsigned Slot = c % CellsPerLane;
       localparam int unsigned Msb = WordW - LaneHdrW - 1 - CodeW * Slot;
       localparam int unsigned Cell = MaxCells * m + c;
+      localparam int unsigned Copy = HalfCells * m + c;
 
       logic [CodeW-1:0] code;
       logic [GainW-1:0] cell_gain;
 
-      assign code = second ? aligned.word[Lane+HalfLanes][Msb-:CodeW] : aligned.word[Lane][Msb-:CodeW];
-      assign cell_gain = second ? gain[Cell+HalfCells] : gain[Cell];
+      assign code = second[Copy] ? aligned.word[Lane+HalfLanes][Msb-:CodeW] :
+          aligned.word[Lane][Msb-:CodeW];
+      assign cell_gain = second[Copy] ? gain[Cell+HalfCells] : gain[Cell];
 
       gdk_cell_cal u_cell (
           .clk         (clk),
