@@ -180,7 +180,7 @@ Fixed-length modes
 The packer knows each module's count when ``sel.valid`` comes, so the allocation request is sized by mode in the same cycle as for threshold packets. Best choice sends ``N``, the super trigger cell 12 and the repeater 26 fields or none. In the word-assembly cycle the packer takes the fields of the module's mode in place of the compacted fields, so the header, sum code, truncation and write path are shared by all modes.
 
 Best choice
-  Each module has its own sorter, which takes half 0 in ``a + 3`` and half 1 in ``a + 4``. An entry is the 7-bit code and the inverted address, and a masked cell enters as the all-zero entry, which ranks last and reads as the empty field (address 63, code 0). The sorter places entries by rank instead of passing them through compare-and-swap levels, so every stage has a single compare and a selection in its path.
+  Each module has its own sorter, which takes half 0 in ``a + 3`` and half 1 in ``a + 4``. An entry is the 7-bit code and the inverted address, and a masked cell enters as the all-zero entry, which ranks last and reads as the empty field (address 63, code 0). The sorter places entries by rank instead of passing them through compare-and-swap levels, so every stage has one level of compares in its path, followed by a count or a selection.
 
   - Stage 1 splits the half into three groups of eight and ranks each entry in its group by the count of entries above it.
   - Stage 2 places each group by rank and merges groups 0 and 1 into a sorted 16.
