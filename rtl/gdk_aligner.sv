@@ -74,6 +74,7 @@ module gdk_aligner
   logic [ResetAgeDepth-1:0] counter_reset_age;
   logic [ResetAgeDepth-1:0] below_latency;
   logic                     reset_in_flight;
+  logic                     reset_arrives;
   logic [         XidW-1:0] aligned_xid;
 
   logic [ResetAgeDepth-1:0] at_latency;
@@ -87,9 +88,11 @@ module gdk_aligner
     end
   end
 
-  // Crossings sent before a counter reset keep counting until the first one sent after it
-  // leaves the delay line.
+  // Crossings sent before a counter reset count up until the first one sent after it leaves
+  // the delay line, and that one restarts at 0. Every reset is tracked on its own, so a second
+  // reset in flight does not keep the count of the first from restarting.
   assign reset_in_flight = |(counter_reset_age & below_latency);
+  assign reset_arrives   = |(counter_reset_age & at_latency);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,8 +101,10 @@ module gdk_aligner
       aligned_restart   <= 1'b0;
     end else if (tick.first) begin
       counter_reset_age <= {counter_reset_age[ResetAgeDepth-2:0], tick.counter_reset};
-      aligned_restart   <= |(counter_reset_age & at_latency);
-      if (reset_in_flight) begin
+      aligned_restart   <= reset_arrives;
+      if (reset_arrives) begin
+        aligned_xid <= '0;
+      end else if (reset_in_flight) begin
         aligned_xid <= aligned_xid + XidW'(1);
       end else begin
         aligned_xid <= word_xid - XidW'(ref_latency);
@@ -235,6 +240,10 @@ module gdk_aligner
 
   token_holds :
   assert property (@(posedge clk) disable iff (!rst_n) aligned.valid |=> $stable(aligned.token));
+
+  restart_from_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tick.first && reset_arrives |=> aligned_xid == '0);
 
   snapshot_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) status.snap_valid |=> !status.snap_valid);

@@ -65,7 +65,8 @@ module tb_gdk_aligner;
   bit out_of_range[Lanes];
   bit check_range;
   int previous_xid;
-  int reset_step_at;
+  bit step_checks;
+  bit step_to_zero[MaxCrossings];  // source crossings whose aligned id restarts at 0
 
   int unsigned total_relock;
   int unsigned total_loss;
@@ -191,8 +192,8 @@ module tb_gdk_aligner;
         end
       end
     end
-    if (reset_step_at != Never) begin
-      if (source_crossing == reset_step_at) begin
+    if (step_checks) begin
+      if (step_to_zero[source_crossing]) begin
         check(aligned.token.xid == '0, $sformatf(
               "aligned id %0d at the counter reset step", aligned.token.xid));
       end else if (previous_xid >= 0) begin
@@ -285,7 +286,7 @@ module tb_gdk_aligner;
     model.first_cycle(crossing - 1, xid_of[crossing-1], link_reset, lock_good_before,
                       lock_bad_before, e);
     if (counter_reset) begin
-      model.last_counter_reset = crossing;
+      model.counter_reset_in[crossing] = 1'b1;
       last_counter_reset = crossing;
     end
     if (link_reset) begin
@@ -373,6 +374,10 @@ module tb_gdk_aligner;
   int good_need;
   int slipped[5] = '{3, 17, 30, 8, 25};
 
+  // Pairs of counter resets 1 to D + 1 crossings apart, one pair every PairGap crossings
+  localparam int PairStart = 100;
+  localparam int PairGap = 30;
+
   task automatic prepare();
     case (test_name)
       "lock": begin
@@ -407,6 +412,13 @@ module tb_gdk_aligner;
                          ref_latency_start);
         crossings_total = 330;
       end
+      "cpair": begin
+        ref_latency_start = $urandom_range(8, 3);
+        start(ref_latency_start, 4, 1);
+        spread_latencies(ref_latency_start, (ref_latency_start > 7) ? ref_latency_start - 7 : 0,
+                         ref_latency_start);
+        crossings_total = PairStart + PairGap * 9 + 40;
+      end
       "slip": begin
         start(8, 3, 2);
         spread_latencies(8, 2, 7);
@@ -434,6 +446,7 @@ module tb_gdk_aligner;
   // Events of crossing k, decided before it starts
   task automatic plan(input int k, output bit counter_reset, output bit link_reset,
                       output bit snapshot);
+    int spacing;
     counter_reset = 1'b0;
     link_reset = (k == 21);
     snapshot = 1'b0;
@@ -454,8 +467,18 @@ module tb_gdk_aligner;
       "creset": begin
         if (k == 102 || k == 180 || k == 260) begin
           counter_reset = 1'b1;
-          reset_step_at = k + ref_latency_start;
-          previous_xid  = -1;
+          step_checks = 1'b1;
+          step_to_zero[k+ref_latency_start] = 1'b1;
+          previous_xid = -1;
+        end
+      end
+      "cpair": begin
+        spacing = (k - PairStart) / PairGap + 1;
+        if (k >= PairStart && spacing <= ref_latency_start + 1 &&
+            ((k - PairStart) % PairGap == 0 || (k - PairStart) % PairGap == spacing)) begin
+          counter_reset = 1'b1;
+          step_checks = 1'b1;
+          step_to_zero[k+ref_latency_start] = 1'b1;
         end
       end
       "slip": begin
@@ -506,7 +529,7 @@ module tb_gdk_aligner;
           quiet_until = Never;
         end
       end
-      "creset": begin
+      "creset", "cpair": begin
         if (k == 21) begin
           quiet_from = k + Settle;
           no_loss = 1'b1;
@@ -560,7 +583,7 @@ module tb_gdk_aligner;
         check(total_mismatch > 0, "no crossing id mismatch seen");
         check(total_zeroed > 0, "no zeroed word seen");
       end
-      "creset": begin
+      "creset", "cpair": begin
         check(total_mismatch == 0, "crossing id mismatch around a counter reset");
       end
       "snapshot": begin
@@ -586,7 +609,7 @@ module tb_gdk_aligner;
     no_loss = 1'b0;
     check_range = 1'b0;
     previous_xid = -1;
-    reset_step_at = Never;
+    step_checks = 1'b0;
     last_link_reset = -Never;
     last_counter_reset = -Never;
     total_relock = 0;

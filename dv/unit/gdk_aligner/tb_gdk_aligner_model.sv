@@ -96,13 +96,12 @@ package tb_gdk_aligner_model;
     lane_state_t lane[Lanes];
     int ref_latency;
     int aligned_xid;
-    int last_counter_reset;
+    bit counter_reset_in[MaxCrossings];  // crossings in which a counter reset acts
     expect_t pending;
 
     function new();
       ref_latency = 0;
       aligned_xid = 0;
-      last_counter_reset = -1000;
       for (int i = 0; i < Lanes; i++) begin
         drop_lane(i, -1);
       end
@@ -127,6 +126,10 @@ package tb_gdk_aligner_model;
       bit [63:0] pair;
       pair = {earlier, later} >> offset;
       return pair[31:0];
+    endfunction
+
+    function automatic bit reset_in(input int crossing);
+      return crossing >= 0 && counter_reset_in[crossing];
     endfunction
 
     function automatic bit word_present(input int i, input int crossing);
@@ -158,7 +161,7 @@ package tb_gdk_aligner_model;
 
     // A locked lane expects its header to step back to 0 where a counter reset reaches it
     function automatic bit restart_expected(input int i, input int crossing);
-      if (lane[i].searching || crossing - last_counter_reset != lane[i].latency) begin
+      if (lane[i].searching || !reset_in(crossing - lane[i].latency)) begin
         return 1'b0;
       end
       if (!word_present(i, crossing) || !word_present(i, crossing - 1)) begin
@@ -175,6 +178,7 @@ package tb_gdk_aligner_model;
                               input int lock_good, input int lock_bad, ref expect_t result);
       int good_need;
       int bad_need;
+      bit in_flight;
       good_need = (lock_good == 0) ? 1 : lock_good;
       bad_need  = (lock_bad == 0) ? 1 : lock_bad;
       for (int m = 0; m < Modules; m++) begin
@@ -182,7 +186,16 @@ package tb_gdk_aligner_model;
         result.lock_loss[m] = 0;
       end
 
-      if (crossing - last_counter_reset < ref_latency) begin
+      // The crossing aligned in crossing + 2 restarts at 0 when a counter reset acted D crossings
+      // before this one, and otherwise counts up when one acted in this crossing or the D - 1
+      // before it.
+      in_flight = 1'b0;
+      for (int k = 0; k < ref_latency; k++) begin
+        in_flight |= reset_in(crossing - k);
+      end
+      if (reset_in(crossing - ref_latency)) begin
+        aligned_xid = 0;
+      end else if (in_flight) begin
         aligned_xid = (aligned_xid + 1) % 32;
       end else begin
         aligned_xid = (xid - ref_latency + 64) % 32;
