@@ -229,7 +229,7 @@ Aligned crossing counter
   A counter reset with crossings in flight would give those crossings new ids if the packet id were taken from the local counter minus ``D``. The aligner therefore keeps its own aligned crossing counter, the id of the crossing leaving the delay line. It counts up by one during the ``D`` crossings after a counter reset and reaches 0 exactly with the first sender crossing after it. Packet ids and the crossing-id check both use it.
 
 Mismatch counts toward loss of lock
-  A lane that slips by a whole word keeps stepping headers, so header checks alone would never drop its lock. A crossing-id mismatch counts as a bad event in the next crossing, and such a lane relocks with its new latency after ``LockBad`` crossings without a link reset.
+  A lane that slips by a whole word keeps stepping headers, so header checks alone would never drop its lock. The crossing-id check of the crossing aligned in ``n + 1`` runs in the second cycle of crossing ``n``, and a mismatch there counts as a bad event of the words of crossing ``n``, which are judged in the next cycle. Such a lane relocks with its new latency after ``LockBad`` crossings without a link reset.
 
 Status rows and the switch
   Status rows are counted from the chip reset only. A count restarted at every buffer reset would move the row positions under a receiver that keeps its framing. A buffer reset finishes the packet on the wire, and the staged settings take effect at the first status row after it, whose status word carries the new lane count and the ``applied`` flag.

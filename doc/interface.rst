@@ -149,7 +149,7 @@ Lock and loss of lock
 
 A searching lane counts consecutive good headers at each offset. It locks when the count of an offset reaches ``LockGood``, to the lowest such offset if several reach it in the same crossing. With ``LockGood`` below 2 a lane can lock to a wrong offset whose header happens to step once, so we recommend 3 or more.
 
-A locked lane looks only at its own offset. A crossing adds one bad event when the header there is not good, and one more when the lane had a crossing-id mismatch in the crossing before. A crossing with no event returns the count to 0. The lane loses lock when the count reaches ``LockBad`` and searches again from the next crossing with all offset counts at 0. A value of 0 in ``LockGood`` or ``LockBad`` acts as 1.
+A locked lane looks only at its own offset and judges the words of crossing ``n`` at the start of crossing ``n + 1``. They add one bad event when their header is not good, and one more when the lane had a crossing-id mismatch in the crossing aligned in ``n + 1``. That check is made during crossing ``n``, so its outcome is known when the words of crossing ``n`` are judged. Words without an event return the count to 0. When the count reaches ``LockBad`` the lane loses lock on the words of crossing ``n``, and it searches again from the words of crossing ``n + 1`` with all offset counts at 0. A value of 0 in ``LockGood`` or ``LockBad`` acts as 1.
 
 Latency and delay
 ~~~~~~~~~~~~~~~~~
@@ -160,6 +160,10 @@ The reference latency ``D`` is the ``RefLatency`` register as it stood at the la
 
 After the delay every lane carries the same sender crossing. The sender's crossing ``n`` is handed on to calibration in the first cycle of crossing ``n + D + 2``, and we call that cycle the aligned cycle of crossing ``n``. A lane that locks on the words of crossing ``x`` contributes its cells from the crossing aligned in crossing ``x + 3 + d`` on. Its cells are zero before that.
 
+A lane that loses lock on the words of crossing ``L`` is still locked for the crossing aligned in ``L + 1``, because the check of that crossing is made before the decision. The lane's word is used there if it passes the check, and a mismatch there is counted in ``XidMismatch`` and is one of the bad events of crossing ``L``. The lane's cells are zero from the crossing aligned in ``L + 2`` on. It locks again on the words of crossing ``L + LockGood`` at the earliest and contributes from the crossing aligned in ``L + LockGood + 3 + d`` on, with ``d`` taken from its new latency.
+
+For example, let a locked lane with delay ``d`` of at least 1 repeat a word, so that its header in crossing ``r`` equals the one in crossing ``r - 1``, and let ``LockBad`` be 2 or more. The words of crossing ``r`` add one bad event and those of crossing ``r + 1`` none. The crossing aligned in ``r + 2 + d`` does not use the lane, because its delayed header was not good, and every crossing aligned from ``r + 3 + d`` on has a mismatch, which adds one bad event to the words of each crossing from ``r + 2 + d`` on. The lane thus loses lock on the words of crossing ``L = r + d + LockBad + 1``. Its new delay is ``d - 1``, so it contributes again from the crossing aligned in ``L + LockGood + 2 + d``.
+
 Packet crossing id
 ~~~~~~~~~~~~~~~~~~
 
@@ -168,7 +172,7 @@ The block keeps an aligned crossing counter, the crossing id of the words that l
 Crossing-id check
 ~~~~~~~~~~~~~~~~~
 
-A lane's word is used in a crossing when the lane is locked with its delay in range, the delayed header was good, and the delayed header equals the aligned crossing counter modulo 16. A locked lane whose delayed header was good but fails the last test has a crossing-id mismatch. The mismatch is counted in ``XidMismatch`` and counts as a bad event in the next crossing. A lane that slips by a whole word keeps good headers but mismatches in each crossing, so it loses lock after ``LockBad`` crossings and relocks with its new latency by itself.
+A lane's word is used in a crossing when the lane is locked with its delay in range, the delayed header was good, and the delayed header equals the aligned crossing counter modulo 16. A locked lane whose delayed header was good but fails the last test has a crossing-id mismatch. The mismatch is counted in ``XidMismatch`` and is a bad event of the lane (see `Lock and loss of lock`_). A lane that slips by a whole word keeps good headers but mismatches in each crossing, so it loses lock after ``LockBad`` crossings and relocks with its new latency by itself.
 
 A word that is not used has its four codes forced to zero, and its module's packet of that crossing carries the error flag.
 
@@ -177,7 +181,7 @@ Link reset
 
 Let a link reset act in crossing ``y``. All lanes drop its lock, offset, latency, delay and offset counts, and no loss of lock is counted. The new ``D`` is the ``RefLatency`` value committed before crossing ``y`` begins. The crossing aligned in crossing ``y + 1`` and all later ones have zero cells and the error flag on a lane until that lane has relocked. A clean lane locks on the words of crossing ``y + LockGood - 1``, unless a lower offset happens to step as often.
 
-A counter reset does not touch the lanes. A locked lane accepts the step of its header to 0 as good. A searching lane has no such exception, and its good-header count may restart. Note that a lane that locks within ``λ`` crossings after a counter reset measures its latency across the step. Its words then mismatch, and it relocks with the right latency after ``LockBad`` crossings.
+A counter reset does not touch the lanes. After a counter reset in crossing ``y`` a locked lane also takes a header of 0 as good in the words of crossing ``y + λ``, provided the words it needs were received. A searching lane has no such exception, and its good-header count may restart. Note that a lane that locks within ``λ`` crossings after a counter reset measures its latency across the step. Its words then mismatch, and it relocks with the right latency after ``LockBad`` crossings.
 
 Snapshot
 ~~~~~~~~
