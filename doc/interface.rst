@@ -167,7 +167,9 @@ For example, let a locked lane with delay ``d`` of at least 1 repeat a word, so 
 Packet crossing id
 ~~~~~~~~~~~~~~~~~~
 
-The block keeps an aligned crossing counter, the crossing id of the words that leave the delay. Normally the crossing aligned in crossing ``k`` gets the local crossing id of crossing ``k - 2`` minus ``D``, modulo 32, which is the id of its sender crossing. In the ``D`` crossings that follow a counter reset the counter goes up by one instead, so it reaches 0 with the first sender crossing after the reset, and the crossings in flight keep consecutive ids. After a link reset the counter follows the new ``D`` from the next crossing on. The aligned crossing counter is the crossing id of every packet.
+The block keeps an aligned crossing counter, the crossing id of the words that leave the delay. Normally the crossing aligned in crossing ``k`` gets the local crossing id of crossing ``k - 2`` minus ``D``, modulo 32, which is the id of its sender crossing. In the ``D`` crossings that follow a counter reset the counter goes up by one instead, so it reaches 0 with the first sender crossing after the reset, and the crossings in flight keep consecutive ids. The aligned crossing counter is the crossing id of every packet.
+
+After a link reset in crossing ``y`` the crossing aligned in ``y + 1`` still takes the old ``D``, and the new ``D`` applies from the crossing aligned in ``y + 2`` on. The crossing aligned in ``y + 1`` is taken from the delay line during crossing ``y``, before the new value reaches the aligner, and its cells are zero with the error flag because every lane dropped its lock in ``y``. Between the crossings aligned in ``y + 1`` and ``y + 2`` the id thus steps by ``1 + D_old - D_new``, modulo 32.
 
 Crossing-id check
 ~~~~~~~~~~~~~~~~~
@@ -179,7 +181,7 @@ A word that is not used has its four codes forced to zero, and its module's pack
 Link reset
 ~~~~~~~~~~
 
-Let a link reset act in crossing ``y``. All lanes drop its lock, offset, latency, delay and offset counts, and no loss of lock is counted. The new ``D`` is the ``RefLatency`` value committed before crossing ``y`` begins. The crossing aligned in crossing ``y + 1`` and all later ones have zero cells and the error flag on a lane until that lane has relocked. A clean lane locks on the words of crossing ``y + LockGood - 1``, unless a lower offset happens to step as often.
+Let a link reset act in crossing ``y``. All lanes drop its lock, offset, latency, delay and offset counts, and no loss of lock is counted. The new ``D`` is the ``RefLatency`` value committed before crossing ``y`` begins, and it applies from the crossing aligned in ``y + 2`` on (see `Packet crossing id`_). The crossing aligned in crossing ``y + 1`` and all later ones have zero cells and the error flag on a lane until that lane has relocked. A clean lane locks on the words of crossing ``y + LockGood - 1``, unless a lower offset happens to step as often.
 
 A counter reset does not touch the lanes. After a counter reset in crossing ``y`` a locked lane also takes a header of 0 as good in the words of crossing ``y + λ``, provided the words it needs were received. A searching lane has no such exception, and its good-header count may restart. Note that a lane that locks within ``λ`` crossings after a counter reset measures its latency across the step. Its words then mismatch, and it relocks with the right latency after ``LockBad`` crossings.
 
