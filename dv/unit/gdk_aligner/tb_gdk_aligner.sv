@@ -374,9 +374,11 @@ module tb_gdk_aligner;
   int good_need;
   int slipped[5] = '{3, 17, 30, 8, 25};
 
-  // Pairs of counter resets 1 to D + 1 crossings apart, one pair every PairGap crossings
+  // Pairs of counter resets 1 to D + 1 crossings apart, one pair every PairGap crossings, then
+  // link resets that change D while a counter reset still counts up
   localparam int PairStart = 100;
   localparam int PairGap = 30;
+  localparam int ShiftStart = 400;
 
   task automatic prepare();
     case (test_name)
@@ -417,7 +419,7 @@ module tb_gdk_aligner;
         start(ref_latency_start, 4, 1);
         spread_latencies(ref_latency_start, (ref_latency_start > 7) ? ref_latency_start - 7 : 0,
                          ref_latency_start);
-        crossings_total = PairStart + PairGap * 9 + 40;
+        crossings_total = ShiftStart + 120;
       end
       "slip": begin
         start(8, 3, 2);
@@ -480,6 +482,18 @@ module tb_gdk_aligner;
           step_checks = 1'b1;
           step_to_zero[k+ref_latency_start] = 1'b1;
         end
+
+        // D raised two crossings after a counter reset, then lowered again before the
+        // restart that the lower D would have given
+        counter_reset = counter_reset || k == ShiftStart || k == ShiftStart + 40;
+        if (k == ShiftStart + 2) begin
+          link_latency(ref_latency_start + 2);
+          link_reset = 1'b1;
+        end
+        if (k == ShiftStart + 40 + ref_latency_start + 1) begin
+          link_latency(ref_latency_start);
+          link_reset = 1'b1;
+        end
       end
       "slip": begin
         if (k == 152) begin
@@ -529,10 +543,21 @@ module tb_gdk_aligner;
           quiet_until = Never;
         end
       end
-      "creset", "cpair": begin
+      "creset": begin
         if (k == 21) begin
           quiet_from = k + Settle;
           no_loss = 1'b1;
+        end
+      end
+      "cpair": begin
+        if (k == 21) begin
+          quiet_from  = k + Settle;
+          quiet_until = ShiftStart;
+          no_loss     = 1'b1;
+        end
+        if (k == ShiftStart - 1) begin
+          check(total_mismatch == 0, "crossing id mismatch around a pair of counter resets");
+          step_checks = 1'b0;
         end
       end
       "slip": begin
@@ -583,7 +608,7 @@ module tb_gdk_aligner;
         check(total_mismatch > 0, "no crossing id mismatch seen");
         check(total_zeroed > 0, "no zeroed word seen");
       end
-      "creset", "cpair": begin
+      "creset": begin
         check(total_mismatch == 0, "crossing id mismatch around a counter reset");
       end
       "snapshot": begin
