@@ -226,7 +226,7 @@ Design decisions
 We took these decisions while building the units.
 
 Aligned crossing counter
-  A counter reset with crossings in flight would give those crossings new ids if the packet id were taken from the local counter minus ``D``. The aligner therefore keeps its own aligned crossing counter, the id of the crossing leaving the delay line. It counts up by one during the ``D`` crossings after a counter reset and reaches 0 exactly with the first sender crossing after it. The new ``D`` of a link reset reaches the counter in the first cycle of the next crossing, so the crossing aligned right after the reset still carries an id of the old ``D``. Packet ids and the crossing-id check both use the counter.
+  A counter reset with crossings in flight would give those crossings new ids if the packet id were taken from the local counter minus ``D``. The aligner therefore keeps its own aligned crossing counter, the id of the crossing leaving the delay line. It counts up by one during the ``D`` crossings after a counter reset and reaches 0 exactly with the first sender crossing after it. Each reset is tracked on its own and restarts the count at 0, so two resets closer than ``D + 2`` crossings still leave every id right. The new ``D`` of a link reset reaches the counter in the first cycle of the next crossing, so the crossing aligned right after the reset still carries an id of the old ``D``. Packet ids and the crossing-id check both use the counter.
 
 Mismatch counts toward loss of lock
   A lane that slips by a whole word keeps stepping headers, so header checks alone would never drop its lock. The crossing-id check of the crossing aligned in ``n + 1`` runs in the second cycle of crossing ``n``, and a mismatch there counts as a bad event of the words of crossing ``n``, which are judged in the next cycle. Such a lane relocks with its new latency after ``LockBad`` crossings without a link reset.

@@ -167,9 +167,19 @@ For example, let a locked lane with delay ``d`` of at least 1 repeat a word, so 
 Packet crossing id
 ~~~~~~~~~~~~~~~~~~
 
-The block keeps an aligned crossing counter, the crossing id of the words that leave the delay. Normally the crossing aligned in crossing ``k`` gets the local crossing id of crossing ``k - 2`` minus ``D``, modulo 32, which is the id of its sender crossing. In the ``D`` crossings that follow a counter reset the counter goes up by one instead, so it reaches 0 with the first sender crossing after the reset, and the crossings in flight keep consecutive ids. The aligned crossing counter is the crossing id of every packet.
+The block keeps an aligned crossing counter, the crossing id of the words that leave the delay. It is the crossing id of every packet and the value that the crossing-id check compares with. Normally the crossing aligned in crossing ``k`` gets the local crossing id of crossing ``k - 2`` minus ``D``, modulo 32, which is the id of its sender crossing. A counter reset in crossing ``y`` would renumber the ``D`` crossings still in flight. The counter therefore goes up by one for the crossings aligned in ``y + 2`` to ``y + D + 1``, and it restarts at 0 with the crossing aligned in ``y + D + 2``, the first sender crossing after the reset.
+
+The exact rule follows. Let ``D_k`` be the ``D`` applied by the last link reset that acted in crossing ``k - 2`` or earlier, or 4 where there was none since the chip reset. The counter of the crossing aligned in crossing ``k`` is
+
+1. 0 when a counter reset acted in crossing ``k - D_k - 2``,
+2. otherwise one more than the counter of the crossing aligned in ``k - 1``, modulo 32, when a counter reset acted in any of the crossings ``k - D_k - 1`` to ``k - 2``,
+3. otherwise the local crossing id of crossing ``k - 2`` minus ``D_k``, modulo 32.
+
+Every counter reset is followed on its own. Two or more counter resets less than ``D + 2`` crossings apart therefore still give every crossing the id of its sender crossing, with 0 for the first sender crossing after each reset, and a locked lane does not mismatch.
 
 After a link reset in crossing ``y`` the crossing aligned in ``y + 1`` still takes the old ``D``, and the new ``D`` applies from the crossing aligned in ``y + 2`` on. The crossing aligned in ``y + 1`` is taken from the delay line during crossing ``y``, before the new value reaches the aligner, and its cells are zero with the error flag because every lane dropped its lock in ``y``. Between the crossings aligned in ``y + 1`` and ``y + 2`` the id thus steps by ``1 + D_old - D_new``, modulo 32.
+
+A link reset that changes ``D`` can act in a crossing ``z`` from ``y + 1`` to ``y + D_old`` after a counter reset in crossing ``y``, while the counter still goes up. The rules above then take ``D_k`` crossing by crossing, so the crossings aligned up to ``z + 1`` count under the old ``D`` and the later ones under the new ``D``. The counter restarts at 0 with the crossing aligned in ``y + D_new + 2`` when that is ``z + 2`` or later, and otherwise it does not restart for this counter reset. The ids equal those of the sender crossings again from the restart, or from the crossing aligned in ``z + 2`` where there is none. A lane that relocks before then can mismatch and lose lock again.
 
 Crossing-id check
 ~~~~~~~~~~~~~~~~~
@@ -519,7 +529,7 @@ Bits     Field       Description
 Repeater
 ~~~~~~~~
 
-The block keeps one repeater count ``c`` over the aligned crossings, whatever the modes. It is 0 for the first crossing aligned after a chip reset and for the first sender crossing after a counter reset, whose packet crossing id is 0 (see `Packet crossing id`_). For every other aligned crossing it is ``c + 1`` of the crossing before, or 0 where that reaches ``k``. Here ``k`` is the crossing's own ``RptPeriod``, with 0 taken as 1 and setting ``ConfigError`` bit 5. With a fixed ``k`` the sending crossings are thus the sender crossings whose number since the last counter reset is a multiple of ``k``. A link reset that changes ``D`` skips or repeats sender crossings, and the count goes on over the aligned crossings as they come, so a counter reset should follow it where the sending crossings matter.
+The block keeps one repeater count ``c`` over the aligned crossings, whatever the modes. It is 0 for the first crossing aligned after a chip reset and for every crossing whose aligned crossing counter restarts at 0 by rule 1 of `Packet crossing id`_, which is the first sender crossing after each counter reset. For every other aligned crossing it is ``c + 1`` of the crossing before, or 0 where that reaches ``k``. Here ``k`` is the crossing's own ``RptPeriod``, with 0 taken as 1 and setting ``ConfigError`` bit 5. With a fixed ``k`` the sending crossings are thus the sender crossings whose number since the last counter reset is a multiple of ``k``. A link reset that changes ``D`` skips or repeats sender crossings, and the count goes on over the aligned crossings as they come, so a counter reset should follow it where the sending crossings matter.
 
 In a crossing with ``c = 0`` a module in repeater mode sends its 48 aligned 7-bit codes, count 26. The code of cell ``i`` takes stream bits ``22 + 7i`` to ``28 + 7i``, most significant bit first, and the two bits after cell 47 are zero. The codes are those of the lane words after the aligner, so a lane that is not used in the crossing gives codes 0 and the error flag, as in every mode. Masks and gains do not change the codes. In every other crossing the module sends the packet with count 0, one word with its header and sum code.
 
@@ -547,7 +557,9 @@ Where two requests meet on one register or resource, the outcome is fixed as bel
    * - Counter reset with crossings in flight
      - The crossings in flight keep their data and consecutive ids, and the first sender crossing after the reset has id 0.
    * - Two counter resets less than ``D + 2`` crossings apart
-     - Not supported. The aligned crossing counter follows the first reset only, so crossings around the second can mismatch on every lane, with zero cells and the error flag, and lanes can lose lock. Counter resets are meant to be far apart.
+     - Each reset is followed on its own (see `Packet crossing id`_). Every crossing carries the id of its sender crossing, a locked lane does not mismatch, and the repeater count restarts with the first sender crossing after each reset.
+   * - Counter reset and a link reset that changes ``D`` in one of the ``D`` crossings after it
+     - The counter takes the ``D`` of each crossing, as given in `Packet crossing id`_. Lanes that relock before its ids are right again can mismatch and lose lock again.
    * - Counter reset while a lane is locked or searching
      - A locked lane keeps its lock. A searching lane may restart its count, and a lane that locks within ``λ`` crossings of the reset relocks after ``LockBad`` crossings.
    * - Write of ``RefLatency`` and a link reset

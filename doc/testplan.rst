@@ -16,9 +16,10 @@ Testbench              Runs                            What it covers
 ``gdk_regfile``        reset to midreset               every register class, staging and apply, commit and latch rules, status
                                                        and counters, config errors in both builds, forced upsets, a cycle-level
                                                        model of the map
-``gdk_aligner``        lock to snapshot                lane model with latency, skew, bit slips, repeated words, corrupted
+``gdk_aligner``        lock to cpair                   lane model with latency, skew, bit slips, repeated words, corrupted
                                                        headers and missing words, lock and loss, delay range, counter reset in
-                                                       flight, whole-word slip relock, link reset, snapshot
+                                                       flight, whole-word slip relock, link reset, snapshot, pairs of counter
+                                                       resets 1 to ``D + 1`` crossings apart
 ``gdk_calib``          sweep, gaps                     all 128 codes with all 4096 gains against the full-width definition,
                                                        saturation, module sums
 ``gdk_select``         edges, masks, random            a cell at and one below its threshold, masks, counts 0 to 48, sums
