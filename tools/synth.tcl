@@ -1,8 +1,8 @@
-if {[llength $argv] != 8} {
-  puts stderr "usage: synth.tcl FILELIST TOP SDC OUTDIR THREADS LIB TECH_LEF CELL_LEF"
+if {[llength $argv] < 8 || [llength $argv] > 9} {
+  puts stderr "usage: synth.tcl FILELIST TOP SDC OUTDIR THREADS LIB TECH_LEF CELL_LEF \[STAGES_DIR\]"
   exit 2
 }
-lassign $argv filelist top sdc outdir threads liberty tech_lef cell_lef
+lassign $argv filelist top sdc outdir threads liberty tech_lef cell_lef stages
 
 # FILE LIST
 proc read_filelist {path defines_var includes_var files_var} {
@@ -58,7 +58,13 @@ set_design_rules -same_polarity
 read_rtl -top $top {*}$read_options {*}$files
 read_sdc $sdc
 
-synthesize
+# The stages guide the equivalence checker and leave the netlist as it is.
+if {$stages ne ""} {
+  file mkdir $stages
+  synthesize -stages $stages
+} else {
+  synthesize
+}
 
 # REPORTS
 report_results > $outdir/results.rpt

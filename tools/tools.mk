@@ -18,3 +18,8 @@ SYNTH_SUMMARY := python3 tools/synth_summary.py
 
 # VERSIONS
 TOOL_VERSIONS := poppy --version; gatesyn --version; laypnr -version; eqcheck --version
+
+# LAYOUT
+# The router takes the place of openroad in the stock flow, and the table script reads its reports.
+LAYOUT_ROUTER := $(shell command -v laypnr)
+LAYOUT_TABLE  := python3 tools/pnr_table.py
