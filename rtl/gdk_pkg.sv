@@ -15,13 +15,21 @@ package gdk_pkg;
     bit          repeater;
   } gdk_cfg_t;
 
+  // A unit laid out alone may be reduced to fewer modules or a smaller buffer
+`ifndef GDK_MODULES
+  `define GDK_MODULES 3
+`endif
+`ifndef GDK_DEPTH
+  `define GDK_DEPTH 384
+`endif
+
   localparam gdk_cfg_t GDK_CFG_DEFAULT = '{
-      modules: 3,
+      modules: `GDK_MODULES,
       cells: 48,
       lanes: 12,
       out_lanes: 12,
       banks: 12,
-      depth: 384,
+      depth: `GDK_DEPTH,
       max_words: 21,
       best_choice: 1'b1,
       super_cell: 1'b1,

@@ -51,6 +51,7 @@ module gdk_regfile
   localparam logic [OccW-1:0] CapReset = 9'd96;
   localparam logic [GainW-1:0] GainReset = GainW'(GainUnity);
   localparam logic [ThrW-1:0] ThresholdReset = '1;
+  localparam int unsigned BuiltCells = CFG.modules * MaxCells;
 
   typedef struct packed {
     logic                  valid;
@@ -389,7 +390,7 @@ module gdk_regfile
     end
   end
 
-  for (genvar c = 0; c < TotalCells; c++) begin : g_cell
+  for (genvar c = 0; c < BuiltCells; c++) begin : g_cell
     gdk_tmr_reg #(
         .WIDTH(GainW),
         .RESET_VALUE(GainReset)
@@ -413,6 +414,14 @@ module gdk_regfile
         .value(threshold[c]),
         .upset(threshold_upset[c/MaxCells][c%MaxCells])
     );
+  end
+
+  // Only a reduced layout of this unit leaves modules out, and their cells keep the reset values.
+  for (genvar c = BuiltCells; c < TotalCells; c++) begin : g_absent_cell
+    assign gain[c] = GainReset;
+    assign threshold[c] = ThresholdReset;
+    assign gain_upset[c/MaxCells][c%MaxCells] = 1'b0;
+    assign threshold_upset[c/MaxCells][c%MaxCells] = 1'b0;
   end
 
   // ACTIVE CONFIGURATION
