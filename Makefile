@@ -27,7 +27,7 @@ SLANG_WAIVERS := $(wildcard rtl/lint/slang.f)
 
 export SIM_RUN SIM_RANDOM_INIT SIM_ERROR_REGEX SIM_BUILD_ERROR_REGEX
 
-.PHONY: all lint elab test test-unit test-top targets synth synth-unit check-tools versions clean
+.PHONY: all lint elab test test-unit test-top targets synth synth-unit pnr check-tools versions clean
 .PHONY: mutants mutants-all mutants-eqy
 .PHONY: $(addprefix synth-,$(BUILDS))
 .PHONY: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
@@ -110,6 +110,54 @@ synth-unit: $(SDC)
 	  $(CELL_LEF) > $(OUT)/synth-$(UNIT)/synth.log 2>&1 || status=$$?; \
 	if [ $$status -ne 0 ]; then tail -40 $(OUT)/synth-$(UNIT)/synth.log; echo "synth-unit: failed (exit $$status)"; exit 1; fi
 	$(SYNTH_SUMMARY) $(OUT)/synth-$(UNIT) $(OUT)/synth-$(UNIT)/synth.log
+
+# LAYOUT
+# Each unit is synthesized alone and laid out by the stock flow from one config and one SDC.
+# make pnr lays out every unit of syn/layout/units.txt and prints the table, make pnr-<unit> one unit.
+FLOW_HOME      ?= /opt/orfs/flow
+LAYOUT         := syn/layout
+LAYOUT_UNITS   := $(shell awk 'NF && $$1 !~ /^\#/ {print $$1}' $(LAYOUT)/units.txt)
+LAYOUT_THREADS ?= $(SYNTH_THREADS)
+LAYOUT_TIMEOUT ?= 5400
+LAYOUT_OUT     := $(OUT)/pnr
+
+include $(LAYOUT)/units.mk
+
+unit_top   = $(word 2,$(shell awk '$$1 == "$(1)"' $(LAYOUT)/units.txt))
+unit_files = $(word 3,$(shell awk '$$1 == "$(1)"' $(LAYOUT)/units.txt))
+
+.PHONY: $(addprefix pnr-,$(LAYOUT_UNITS))
+
+# With make -j N, N units are laid out at once.
+pnr:
+	@status=0; $(MAKE) --no-print-directory -k $(addprefix pnr-,$(LAYOUT_UNITS)) || status=1; \
+	$(LAYOUT_TABLE) $(LAYOUT_OUT) $(LAYOUT_UNITS) || status=1; exit $$status
+
+$(addprefix pnr-,$(LAYOUT_UNITS)): pnr-%: $(LAYOUT)/units.txt $(LAYOUT)/config.mk $(LAYOUT)/units.mk $(LAYOUT)/constraints.sdc
+	@rm -rf $(LAYOUT_OUT)/$*
+	@mkdir -p $(LAYOUT_OUT)/$*/synth
+	@echo "synthesizing $(call unit_top,$*) for layout, log in $(LAYOUT_OUT)/$*/synth.log"
+	@status=0; $(call unit_sdc_env,$*) $(SYNTH) $(call unit_files,$*) $(call unit_top,$*) $(LAYOUT)/constraints.sdc \
+	  $(LAYOUT_OUT)/$*/synth $(LAYOUT_THREADS) $(SLOW_LIB) $(TECH_LEF) $(CELL_LEF) $(LAYOUT_OUT)/$*/stages \
+	  > $(LAYOUT_OUT)/$*/synth.log 2>&1 || status=$$?; \
+	if [ $$status -ne 0 ] || [ ! -s $(LAYOUT_OUT)/$*/synth/$(call unit_top,$*).v ]; then \
+	  tail -20 $(LAYOUT_OUT)/$*/synth.log; echo "pnr-$*: synthesis failed (exit $$status)"; exit 1; \
+	fi
+	@cp $(LAYOUT_OUT)/$*/synth/$(call unit_top,$*).v $(LAYOUT_OUT)/$*/synth.v
+	@echo "laying out $*, log in $(LAYOUT_OUT)/$*/flow.log"
+	@results=$(CURDIR)/$(LAYOUT_OUT)/$*/flow/results/ihp-sg13g2/$*/base; mkdir -p $$results; \
+	cp $(LAYOUT_OUT)/$*/synth.v $$results/1_2_yosys.v; cp $(LAYOUT)/constraints.sdc $$results/1_2_yosys.sdc; \
+	status=0; timeout $(LAYOUT_TIMEOUT) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(LAYOUT)/config.mk \
+	  WORK_HOME=$(CURDIR)/$(LAYOUT_OUT)/$*/flow UNIT=$* UNIT_TOP=$(call unit_top,$*) \
+	  UNIT_NETLIST=$(CURDIR)/$(LAYOUT_OUT)/$*/synth.v OPENROAD_EXE=$(LAYOUT_ROUTER) NUM_CORES=$(LAYOUT_THREADS) \
+	  -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish > $(LAYOUT_OUT)/$*/flow.log 2>&1 || status=$$?; \
+	if [ $$status -ne 0 ] || [ ! -s $$results/6_final.v ]; then \
+	  tail -30 $(LAYOUT_OUT)/$*/flow.log; echo "pnr-$*: layout failed (exit $$status)"; exit 1; \
+	fi; \
+	cp $$results/6_final.v $(LAYOUT_OUT)/$*/final.v
+	@cp -r $(LAYOUT_OUT)/$*/flow/reports/ihp-sg13g2/$*/base $(LAYOUT_OUT)/$*/reports
+	@cp -r $(LAYOUT_OUT)/$*/flow/logs/ihp-sg13g2/$*/base $(LAYOUT_OUT)/$*/logs
+	$(LAYOUT_TABLE) $(LAYOUT_OUT) $*
 
 # HOUSEKEEPING
 check-tools:

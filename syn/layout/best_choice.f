@@ -1,0 +1,2 @@
+rtl/gdk_pkg.sv
+rtl/gdk_best_choice.sv
