@@ -1,0 +1,109 @@
+Gandaki-CONC layout
+===================
+
+The default build synthesizes to about 498,000 cells, which is more than the layout flow takes in one run on the machines we share. We therefore lay the design out unit by unit. Each unit is synthesized alone at the slow corner and placed and routed by the stock OpenROAD flow scripts on the IHP SG13G2 platform, from one layout config and one SDC that take their per-unit settings from variables. The full-size design is timed only by synthesis (``make synth``), so the layout results below say nothing about paths that cross from one unit to another. The tools behind each step are named in Tools, Steps.
+
+Units and sizes
+---------------
+
+A unit is laid out whole where it synthesizes to about 40,000 cells or fewer. A larger unit is laid out at a reduced size of the same RTL, chosen by defines in its file list under ``syn/layout/``. Two defines of the package are used, and both keep the default build when absent:
+
+- ``GDK_MODULES`` sets the module count of the default configuration. The aligner then builds the lanes of one module, and the register file the gains and thresholds of one module (the cells of the other modules hold their reset values).
+- ``GDK_DEPTH`` sets the buffer depth. At 96 words the buffer has 8 rows of 12 banks, with the same four write ports per bank and the same read port.
+
+==================  =====================  ==============  =====================  =================================
+Unit                Top module             Cells, whole    Laid out               Reason
+==================  =====================  ==============  =====================  =================================
+timing              ``gdk_timing``         246             whole
+I2C target          ``gdk_i2c_target``     365             whole
+register file       ``gdk_regfile``        91,647          1 module (42,398)      gains and thresholds of 144 cells
+aligner             ``gdk_aligner``        133,835         1 module (44,764)      36 lanes of 32-offset search
+calibration         ``gdk_calib``          43,020          whole
+selector            ``gdk_select``         19,711          whole
+best choice         ``gdk_best_choice``    43,959          whole
+super trigger cell  ``gdk_stc``            14,350          whole
+repeater            ``gdk_repeater``       13,424          whole
+packer              ``gdk_packer``         26,307          whole
+allocator           ``gdk_alloc``          7,541           whole
+buffer              ``gdk_buffer``         92,509          96 words (46,926)      384 words of flops
+output formatter    ``gdk_outfmt``         2,939           whole
+==================  =====================  ==============  =====================  =================================
+
+The cell counts are those of ``make synth-unit`` with the unit's file list. Calibration and best choice are a little above 40,000 cells and are laid out whole, because their half-select fan-out and sorting network are the paths we most need to see after layout.
+
+Port delays
+-----------
+
+Every input and output has a maximum and a minimum delay against the 12.5 ns clock. Nearly every signal between units leaves a flop, a voter or a single gate and is registered by the unit that takes it (see Gandaki-CONC architecture, Pipeline). We therefore give each side of such a boundary 2.5 ns, a fifth of the cycle, for the other unit's flop and the wire across the die. The minimum input delay of 0.5 ns is the fast clock-to-output time of a flop at the end of the same clock tree, and the minimum output delay is 0 ns.
+
+==========================  ===========  ===========  ===================================================
+Ports                       Maximum      Minimum      Reason
+==========================  ===========  ===========  ===================================================
+inputs from another unit    2.5 ns       0.5 ns       driven from a flop, a voter or one gate
+outputs to another unit     2.5 ns       0 ns         registered by the receiving unit
+fast command pins           3.75 ns      0.5 ns       chip pins, as in the top-level constraints
+input lane pins             3.75 ns      0.5 ns       chip pins, as in the top-level constraints
+formatter ``rd_req``        7.0 ns       0 ns         the buffer pops in the same cycle
+buffer ``rd_req``           5.5 ns       0.5 ns       formed by the formatter from the registered response
+formatter output pins       7.0 ns       0 ns         registered, kept with ``rd_req`` in one group
+==========================  ===========  ===========  ===================================================
+
+The read request is the one signal that crosses two units in one cycle. It is formed from the registered read response in the formatter and steers the pop in the buffer. We split that cycle as 2.5 ns for the response to arrive, 3 ns in the formatter and 7 ns in the buffer.
+
+The I2C pins are false paths, as in the top-level constraints. The reset pins of the flops are not timed until placement has buffered the reset net. From clock tree synthesis on, a hook of the layout config drops that exception, and ``rst_n`` is timed for recovery and removal like a registered input, because it is released by the reset synchronizer of the top level.
+
+Layout settings
+---------------
+
+- The core of each unit is a square of 100 um or more, 20 um inside the die, so that the power ring fits. It is sized for at most about 50 % utilization, or for the pins where the unit has thousands of ports.
+- Pins are placed at least two tracks apart. With pins on neighbouring tracks the router left several hundred same-net spacing faults at the die edge of calibration.
+- Both corners are timed (slow at 1.08 V and 125 C, fast at 1.32 V and -40 C), with a hold margin of 0.2 ns.
+- The flow takes the netlist of our synthesis and does not synthesize again.
+- A hook at the end of the flow writes the worst setup and hold slack of each corner and the count of unrouted nets.
+
+Outputs
+-------
+
+``make pnr-<unit>`` lays out one unit and ``make pnr`` every unit, then prints the table. The folder ``build/pnr/<unit>/`` holds:
+
+================  ==================================================================
+Path              Content
+================  ==================================================================
+``synth.v``       netlist given to the flow
+``synth/``        synthesis reports
+``stages/``       inner stages of synthesis, for the equivalence check
+``synth.log``     synthesis log
+``final.v``       routed netlist, without fill cells
+``reports/``      reports of the flow, with ``6_corners.rpt`` from the hook
+``logs/``         logs and metrics of the flow
+``flow/``         working folder of the flow, with ``results/ihp-sg13g2/<unit>/base/``
+================  ==================================================================
+
+Results
+-------
+
+Every unit passes at both corners with every net routed and no router DRC violation (``make pnr``, 13 units in 39 minutes with three units at a time on one thread each). The cells are those after layout, with the port and hold buffers and without fill. Slacks are in ns, from the parasitics extracted from the routed layout.
+
+===========  ========  ======  ========  =======  ==========  =========  ==========  =========  ========  ===
+Unit         Size      Cells   Area um2  Die mm2  Setup slow  Hold slow  Setup fast  Hold fast  Unrouted  DRC
+===========  ========  ======  ========  =======  ==========  =========  ==========  =========  ========  ===
+timing       whole     390     6044      0.020    4.503       0.354      8.129       0.201      0         0
+i2c_target   whole     508     8428      0.020    7.815       0.535      8.965       0.197      0         0
+regfile      1 module  47712   727603    3.028    5.103       0.302      7.856       0.184      0         0
+aligner      1 module  58337   825264    1.796    5.798       0.237      7.750       0.178      0         0
+calib        whole     53006   722973    2.220    3.416       0.265      7.040       0.164      0         0
+select       whole     34236   465310    3.386    3.495       0.332      7.310       0.180      0         0
+best_choice  whole     48739   583732    1.300    1.518       0.377      6.451       0.183      0         0
+stc          whole     17358   196403    0.884    2.447       0.332      6.726       0.155      0         0
+repeater     whole     21513   364896    0.792    8.134       0.305      9.112       0.197      0         0
+packer       whole     37818   555557    2.372    2.944       0.220      6.970       0.178      0         0
+alloc        whole     8062    88008     0.250    3.204       0.302      7.047       0.178      0         0
+buffer       96 words  56188   699604    1.538    3.956       0.364      5.648       0.194      0         0
+outfmt       whole     4631    60245     0.160    0.965       0.282      2.001       0.193      0         0
+===========  ========  ======  ========  =======  ==========  =========  ==========  =========  ========  ===
+
+The worst setup path of best choice runs in module 2 from ``sorted_half0`` to ``fields_q``, the last merge of the two sorted halves, with 1.52 ns. In calibration the worst path ends at the ``cal`` output with 3.42 ns, and the half-select flop ``second`` reaches the product registers with 4.09 ns. The formatter has the least slack of all (0.97 ns), from the read response to the read request under the 7 ns output delay.
+
+The hold slacks are below the 0.2 ns margin in places, because the margin steers the repair and is not a limit. The die of the wide units is set by their ports, which is why select has a cell utilization of about 14 % and the register file of about 25 %.
+
+Not run: the KLayout DRC and LVS decks of the PDK on the merged GDS, and any layout of the default build as a whole.
