@@ -86,7 +86,9 @@ module gdk_calib
     end
 
     // MODULE SUM
-    assign mask = half_q[2] ? token_q2.mask[m][MaxCells-1:HalfCells] : token_q2.mask[m][HalfCells-1:0];
+    assign mask = half_q[2]
+        ? token_q2.mask[m][MaxCells-1:HalfCells]
+        : token_q2.mask[m][HalfCells-1:0];
 
     gdk_sum u_sum (
         .clk  (clk),
@@ -110,18 +112,24 @@ module gdk_calib
   // ASSERTIONS
   // Lint counts disable iff as a synchronous use of the asynchronous reset
   /* verilator lint_off SYNCASYNCNET */
+  aligned_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) aligned.valid |=> !aligned.valid)
   else $error("aligned.valid longer than one cycle");
 
+  token_stable_in_crossing :
   assert property (@(posedge clk) disable iff (!rst_n) aligned.valid |=> $stable(aligned.token))
   else $error("token changed inside a crossing");
 
+  gain_stable_in_crossing :
   assert property (@(posedge clk) disable iff (!rst_n) aligned.valid |=> $stable(gain))
   else $error("gain changed between the halves of a crossing");
 
-  assert property (@(posedge clk) disable iff (!rst_n) cal.valid && !cal.half |=> cal.valid && cal.half)
+  half1_follows_half0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cal.valid && !cal.half |=> cal.valid && cal.half)
   else $error("calibrated half 1 missing");
 
+  half1_after_half0 :
   assert property (@(posedge clk) disable iff (!rst_n) cal.valid && cal.half |-> $past(
       cal.valid && !cal.half
   ))

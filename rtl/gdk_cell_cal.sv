@@ -13,8 +13,9 @@ module gdk_cell_cal
   localparam int unsigned MantissaW = MantW + 1;
   localparam int unsigned ProductW = MantissaW + GainW;
   localparam int unsigned ShiftedW = ProductW + (1 << ExpW) - 2;
-  localparam int unsigned DropBits = GainShift - 4;  // the linear value carries four fraction bits
-  localparam int unsigned ScaledW = CalW - 4;
+  localparam int unsigned DropBits = GainShift - FracW;
+  localparam int unsigned ScaledW = CalW - FracW;
+  localparam int unsigned ZerosW = 4;  // shifter levels of 8, 4, 2 and 1
 
   // DECODE AND MULTIPLY
   // The decoded value is {1, m} << (e - 1) (or m for e = 0) times 16, so only
@@ -49,16 +50,16 @@ module gdk_cell_cal
   end
 
   // RECOMPRESS
-  // Normalize calibrated >> 4 with a four-level shifter; the shift count gives the exponent.
+  // Normalize the integer part with a four-level shifter. The shift count gives the exponent.
   logic [ScaledW-1:0] scaled;
   logic [ScaledW-1:0] level8;
   logic [ScaledW-1:0] level4;
   logic [ScaledW-1:0] level2;
   logic [ScaledW-1:0] normalized;
-  logic [        3:0] leading_zeros;
+  logic [ ZerosW-1:0] leading_zeros;
   logic [  CodeW-1:0] code_next;
 
-  assign scaled = calibrated[CalW-1:4];
+  assign scaled = calibrated[CalW-1:FracW];
 
   always_comb begin
     leading_zeros[3] = (scaled[ScaledW-1-:8] == '0);

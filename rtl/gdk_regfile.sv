@@ -308,7 +308,8 @@ module gdk_regfile
     ) u_reservation_staged (
         .clk(clk),
         .rst_n(rst_n),
-        .load(write_request && reservation_hit && reservation_offset[0] && (reservation_module == m)),
+        .load(write_request && reservation_hit && reservation_offset[0]
+              && (reservation_module == m)),
         .load_value(occupancy_word),
         .value(reservation_staged[m]),
         .upset(control_upset[11+5*m])

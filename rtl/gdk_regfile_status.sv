@@ -116,7 +116,8 @@ module gdk_regfile_status
       upsets <= '0;
     end else begin
       for (int m = 0; m < MaxModules; m++) begin
-        module_count[m].packets <= module_count[m].packets + LongCounterW'(alloc_status.accepted[m]);
+        module_count[m].packets <= module_count[m].packets
+            + LongCounterW'(alloc_status.accepted[m]);
         module_count[m].truncations <= module_count[m].truncations
             + LongCounterW'(alloc_status.truncated[m]);
         module_count[m].drops <= module_count[m].drops + CounterW'(alloc_status.dropped[m]);

@@ -27,7 +27,8 @@ module gdk_repeater
   localparam int unsigned SendDelay = 2 * Stages - 1;
   localparam int unsigned SendFirst = 4;  // send register loads in a + 4 and a + 5
 
-  if (CFG.cells != MaxCells || CFG.lanes != LanesPerModule || CFG.modules > MaxModules) begin : g_size_check
+  if (CFG.cells != MaxCells || CFG.lanes != LanesPerModule
+      || CFG.modules > MaxModules) begin : g_size_check
     $error(
         "gdk_repeater: the stream is built for %0d cells on %0d lanes", MaxCells, LanesPerModule
     );

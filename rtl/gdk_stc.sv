@@ -42,7 +42,8 @@ module gdk_stc
 
   typedef logic [CellsPerLane-1:0][CalW-1:0] cells_t;
 
-  if (CFG.cells != MaxCells || CFG.lanes != LanesPerModule || CFG.modules > MaxModules) begin : g_size_check
+  if (CFG.cells != MaxCells || CFG.lanes != LanesPerModule
+      || CFG.modules > MaxModules) begin : g_size_check
     $error("gdk_stc: groups are built for %0d cells on %0d lanes", MaxCells, LanesPerModule);
   end
 
