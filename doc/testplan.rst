@@ -340,6 +340,8 @@ Layout takes the chip unit by unit. Each line of ``syn/layout/units.txt`` names 
 - The routed netlists hold no fill cells. Fill, decap and antenna cells are library cells without logic, and a netlist of the timing unit with such cells added was proved as well.
 - Each unit has a wall-clock budget of ``EQ_BUDGET`` seconds (3600). A missing netlist or stage folder, a reference that cannot be written, a difference and a run that ends without an answer all fail.
 
+The netlist of the default build that ``gate-top`` runs was also proved equal to the RTL of the default build once, by the script behind ``pnr-eqcheck`` with the stage files of a synthesis that wrote them and gave the same netlist byte for byte. The proof took 13.5 minutes and about 8.5 GB, with the x of the RTL as a don't-care. No make target runs it, because ``make synth`` writes no stage files.
+
 Checks of the checks
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -360,38 +362,38 @@ Check                Fault in the copy                                          
 Results
 ~~~~~~~
 
-Each figure below was taken with the make target named in it, on the shared machine with other jobs running, so the run times are rough. The units were proved on the outputs of one layout run of every unit. The timing unit was being laid out again while ``pnr-eqcheck`` ran over all units, so that run proved 12 of 13, and a second run with ``EQ_UNITS=timing`` proved the timing unit.
+Each figure below was taken with the make target named in it, on the shared machine with other jobs running, so the run times are rough. The routed register file and every unit were checked on the outputs of one layout run of every unit.
 
 =====================  ======================================================  ==========
 Target                 Result                                                  Run time
 =====================  ======================================================  ==========
 ``tmr-check``          5197 of 5197 bits held by three distinct flops          34 s
-``tmr-check-routed``   1933 of 1933 bits held by three distinct flops          24 s
+``tmr-check-routed``   1933 of 1933 bits held by three distinct flops          11 s
 ``tmr-gate``           passed, 199 checks over 24 upsets                       24 s
 ``tmr-gate-routed``    passed, 199 checks over 24 upsets                       2 s
 ``gate-top``           passed, 42,281 checks                                   2 min 44 s
 ``gate-xstart``        passed, 171 checks                                      15 s
-``pnr-eqcheck``        13 of 13 routed units equivalent                        4 min
-``pnr-eqcheck-synth``  13 of 13 synthesized units equivalent                   3 min 18 s
+``pnr-eqcheck``        13 of 13 routed units equivalent                        5 min 29 s
+``pnr-eqcheck-synth``  13 of 13 synthesized units equivalent                   4 min 36 s
 =====================  ======================================================  ==========
 
-==================  =====================  ===========  ===========  ====================
-Unit                Laid out               Routed       Synthesized  x of the RTL
-==================  =====================  ===========  ===========  ====================
-timing              whole                  1 s          0 s          none
-I2C target          whole                  2 s          1 s          don't-care
-register file       1 module               57 s         30 s         none
-aligner             1 module               18 s         17 s         none
-calibration         whole                  33 s         19 s         none
-selector            whole                  17 s         8 s          none
-best choice         whole                  16 s         24 s         don't-care
-super trigger cell  whole                  7 s          10 s         none
-repeater            whole                  3 s          5 s          none
-packer              whole                  25 s         35 s         don't-care
-allocator           whole                  5 s          7 s          don't-care
-buffer              96 words               46 s         35 s         none
-output formatter    whole                  3 s          4 s          none
-==================  =====================  ===========  ===========  ====================
+==================  ========  ======  ===========  ============
+Unit                Laid out  Routed  Synthesized  x of the RTL
+==================  ========  ======  ===========  ============
+timing              whole     1 s     1 s          none
+I2C target          whole     1 s     1 s          don't-care
+register file       1 module  42 s    53 s         none
+aligner             1 module  22 s    22 s         none
+calibration         whole     46 s    22 s         none
+selector            whole     26 s    9 s          none
+best choice         whole     28 s    34 s         don't-care
+super trigger cell  whole     11 s    12 s         none
+repeater            whole     6 s     7 s          none
+packer              whole     45 s    40 s         don't-care
+allocator           whole     9 s     9 s          don't-care
+buffer              96 words  83 s    55 s         none
+output formatter    whole     5 s     5 s          none
+==================  ========  ======  ===========  ============
 
 The time of each unit is the time of its proof in the equivalence checker. Every proof ended with exit 0.
 
@@ -493,7 +495,7 @@ Known gaps
 
 - Line and branch coverage is not measured yet, and the cover points above are printed by each run but not yet summed over the suite by a make target.
 - The formal proofs on the allocator and buffer in the proof build are not written yet.
-- The register file, the aligner and the buffer are laid out at reduced sizes (see Gandaki-CONC layout), so their routed netlists are proved and tested at those sizes only. The chip as a whole is proved by no equivalence check, only unit by unit, and the connections between units are covered by the top-level netlist test alone.
+- The register file, the aligner and the buffer are laid out at reduced sizes (see Gandaki-CONC layout), so their routed netlists are proved and tested at those sizes only. The routed chip is proved only unit by unit, and the synthesized chip as a whole was proved once by hand, not by a make target.
 - The top-level netlist test is one run of one test. It runs without timing (``-nospecify``) and without forced upsets, and only on the default build.
 - The packer, the allocator, the best-choice unit and the I2C target are proved with the x of their RTL as a don't-care. The x comes from reads past the end of an array and from a ``unique case`` without default, and the proof then says nothing about the values the netlist gives there.
 - The copy count does not check the voter, which only the gate-level upset test covers.
