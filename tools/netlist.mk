@@ -23,7 +23,7 @@ EQ_BUILD      ?= $(OUT)/eqcheck
 EQ_BUDGET     ?= 3600
 EQ_THREADS    ?= 2
 
-.PHONY: gate-top gate-xstart pnr-eqcheck pnr-eqcheck-synth
+.PHONY: gate-top gate-xstart pnr-equivalence pnr-equivalence-synth
 
 # TOP-LEVEL NETLIST
 # run_gate: name, file list, top, plusargs. The netlist runs in four states from x with the cell models.
@@ -51,12 +51,12 @@ gate-xstart:
 	$(call run_gate,gate-xstart,dv/gate/xstart.f,tb_gdk_xstart,)
 
 # EQUIVALENCE OF THE LAID-OUT UNITS
-# Each line of the unit list names a unit, its top module and its file list. pnr-eqcheck proves the routed
-# netlist of every unit, pnr-eqcheck-synth the synthesized one. EQ_UNITS picks some units by name.
-pnr-eqcheck: EQ_NETLIST = final
-pnr-eqcheck-synth: EQ_NETLIST = synth
+# Each line of the unit list names a unit, its top module and its file list. pnr-equivalence proves the routed
+# netlist of every unit, pnr-equivalence-synth the synthesized one. EQ_UNITS picks some units by name.
+pnr-equivalence: EQ_NETLIST = final
+pnr-equivalence-synth: EQ_NETLIST = synth
 
-pnr-eqcheck pnr-eqcheck-synth:
+pnr-equivalence pnr-equivalence-synth:
 	@test -s $(EQ_UNITS_FILE) || { echo "$@: no unit list $(EQ_UNITS_FILE)" >&2; exit 1; }
 	@mkdir -p $(EQ_BUILD)
 	@rm -f $(EQ_BUILD)/$(EQ_NETLIST).txt
