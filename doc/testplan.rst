@@ -329,8 +329,8 @@ Target                   Netlist                                     Check
 ``tmr-gate-routed``      routed register file                        the same, one flop per target
 ``gate-top``             default build, ``make synth``               one top-level run checked by the reference model
 ``gate-xstart``          default build, ``make synth``               known outputs after a reset from x
-``pnr-eqcheck``          routed netlist of every laid-out unit       equivalence with the unit's RTL
-``pnr-eqcheck-synth``    synthesized netlist of every laid-out unit  the same
+``pnr-equivalence``          routed netlist of every laid-out unit       equivalence with the unit's RTL
+``pnr-equivalence-synth``    synthesized netlist of every laid-out unit  the same
 =======================  ==========================================  ====================================================
 
 The routed register file is ``build/pnr/regfile/final.v`` (``TMR_ROUTED``), and ``GATE_NETLIST`` names another netlist for ``gate-top`` and ``gate-xstart``.
@@ -360,15 +360,13 @@ Start from x
 Equivalence of the laid-out units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Layout takes the chip unit by unit. Each line of ``syn/layout/units.txt`` names a unit, its top module and its file list, and layout leaves the synthesized netlist, the routed netlist and the stage files of synthesis in ``build/pnr/<unit>/``. For every unit ``pnr-eqcheck`` writes a reference of the unit's RTL from the same file list, so at the size that was laid out, and proves the routed netlist equal to it with the stage files as hints. ``pnr-eqcheck-synth`` does the same for the synthesized netlist, and ``EQ_UNITS`` picks units by name.
+Layout takes the chip unit by unit. Each line of ``syn/layout/units.txt`` names a unit, its top module and its file list, and layout leaves the synthesized netlist, the routed netlist and the stage files of synthesis in ``build/pnr/<unit>/``. For every unit ``pnr-equivalence`` writes a reference of the unit's RTL from the same file list, so at the size that was laid out, and proves the routed netlist equal to it with the stage files as hints. ``pnr-equivalence-synth`` does the same for the synthesized netlist, and ``EQ_UNITS`` picks units by name.
 
 - The one clock is ``clk``, and the registers are compared freely, not one to one, because synthesis may merge or copy them.
 - Every power-up state of the netlist must act as some power-up state of the RTL.
 - Where the reference holds x, which a read past the end of an array or a ``unique case`` without default gives, the x is taken as a don't-care, and the result line says so.
 - The routed netlists hold no fill cells. Fill, decap and antenna cells are library cells without logic, and a netlist of the timing unit with such cells added was proved as well.
 - Each unit has a wall-clock budget of ``EQ_BUDGET`` seconds (3600). A missing netlist or stage folder, a reference that cannot be written, a difference and a run that ends without an answer all fail.
-
-The netlist of the default build that ``gate-top`` runs was also proved equal to the RTL of the default build once, by the script behind ``pnr-eqcheck`` with the stage files of a synthesis that wrote them and gave the same netlist byte for byte. The proof took 13.5 minutes and about 8.5 GB, with the x of the RTL as a don't-care. No make target runs it, because ``make synth`` writes no stage files.
 
 Checks of the checks
 ~~~~~~~~~~~~~~~~~~~~
@@ -384,7 +382,7 @@ Check                Fault in the copy                                          
 ``tmr-gate-routed``  one upset flop no longer refreshed (its ``D`` tied to its ``Q``)  fails 9 of 199 checks
 ``gate-top``         bit 5 of ``out_word`` inverted                                    fails in row 0
 ``gate-xstart``      the ``out_strobe`` flop without reset, holding its value          fails in the first reset cycle
-``pnr-eqcheck``      one NAND2 of the timing unit replaced by a NOR2                   not equivalent (exit 1)
+``pnr-equivalence``      one NAND2 of the timing unit replaced by a NOR2                   not equivalent (exit 1)
 ===================  ================================================================  ==============================
 
 Results
@@ -401,8 +399,8 @@ Target                 Result                                                  R
 ``tmr-gate-routed``    passed, 199 checks over 24 upsets                       2 s
 ``gate-top``           passed, 42,281 checks                                   2 min 44 s
 ``gate-xstart``        passed, 171 checks                                      15 s
-``pnr-eqcheck``        13 of 13 routed units equivalent                        5 min 29 s
-``pnr-eqcheck-synth``  13 of 13 synthesized units equivalent                   4 min 36 s
+``pnr-equivalence``        13 of 13 routed units equivalent                        5 min 29 s
+``pnr-equivalence-synth``  13 of 13 synthesized units equivalent                   4 min 36 s
 =====================  ======================================================  ==========
 
 ==================  ========  ======  ===========  ============
@@ -524,7 +522,7 @@ Known gaps
 - Line and branch coverage is not measured yet, and the cover points above are printed by each run but not yet summed over the suite by a make target.
 - The formal proofs on the allocator and buffer in the proof build are not written yet.
 - The runs of ``repeater_link``, ``counter_pair`` and ``relock_exact`` fail and are listed in ``dv/known_failures.txt``. After a link reset that changes ``D``, the packets of the first crossing aligned after it carry the crossing id of the old ``D``. Of two close counter resets the design follows the second, and after a loss of lock the lanes return two crossings before the rules of the specification give.
-- The register file, the aligner and the buffer are laid out at reduced sizes (see Gandaki-CONC layout), so their routed netlists are proved and tested at those sizes only. The routed chip is proved only unit by unit, and the synthesized chip as a whole was proved once by hand, not by a make target.
+- The register file, the aligner and the buffer are laid out at reduced sizes (see Gandaki-CONC layout), so their routed netlists are proved and tested at those sizes only. The routed chip is proved only unit by unit, and no make target proves the synthesized chip as a whole.
 - The top-level netlist test is one run of one test. It runs without timing (``-nospecify``) and without forced upsets, and only on the default build.
 - The packer, the allocator, the best-choice unit and the I2C target are proved with the x of their RTL as a don't-care. The x comes from reads past the end of an array and from a ``unique case`` without default, and the proof then says nothing about the values the netlist gives there.
 - The copy count does not check the voter, which only the gate-level upset test covers.
