@@ -423,12 +423,15 @@ module gdk_buffer
   port_word_matches_tail :
   assert property (@(posedge clk) disable iff (!rst_n) port_word == port_words(tail_bank));
 
+  // The formal reader has no $onehot, so the one-hot checks are spelled out.
   second_turn_one_hot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot(second_turn));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      second_turn != '0 && (second_turn & (second_turn - 1'b1)) == '0);
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_count_checks
     first_count_one_hot :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot(first_count[bank]));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        first_count[bank] != '0 && (first_count[bank] & (first_count[bank] - 1'b1)) == '0);
   end
 
   // The formal reader takes no implication or sequence, so these checks are left
