@@ -31,6 +31,40 @@ module tb_top;
       .out_strobe(conc_if.out_strobe)
   );
 
+  // BUFFER PATH INVARIANTS
+  logic            watch_request;
+  logic            watch_slot;
+  logic [LenW-1:0] watch_index;
+
+  always @(negedge clk) begin
+    watch_request = $urandom_range(3, 0) == 0;
+    watch_slot    = 1'($urandom_range(1, 0));
+    watch_index   = LenW'($urandom_range(GDK_CFG_BUILD.max_words - 1, 0));
+  end
+
+  gdk_bufpath_check #(
+      .CFG(GDK_CFG_BUILD)
+  ) u_bufpath_check (
+      .clk          (clk),
+      .rst_n        (dut.core_rst_n),
+      .tick         (dut.tick),
+      .ctrl         (dut.ctrl),
+      .alloc_req    (dut.alloc_req),
+      .alloc_rsp    (dut.alloc_rsp),
+      .buf_wr       (dut.buf_wr),
+      .rd_req       (dut.rd_req),
+      .rd_rsp       (dut.rd_rsp),
+      .drain        (dut.drain),
+      .flush        (dut.flush),
+      .discard      (dut.discard),
+      .out_word     (dut.out_word),
+      .out_strobe   (dut.out_strobe),
+      .occupancy    (dut.u_alloc.occupancy),
+      .watch_request(watch_request),
+      .watch_slot   (watch_slot),
+      .watch_index  (watch_index)
+  );
+
   // WATCHDOG
   longint unsigned cycle_count = 0;
 

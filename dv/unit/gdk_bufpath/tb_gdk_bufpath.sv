@@ -97,6 +97,40 @@ module tb_gdk_bufpath;
       .out_strobe  (out_strobe)
   );
 
+  // BUFFER PATH INVARIANTS
+  logic            watch_request;
+  logic            watch_slot;
+  logic [LenW-1:0] watch_index;
+
+  always @(negedge clk) begin
+    watch_request = $urandom_range(3, 0) == 0;
+    watch_slot    = 1'($urandom_range(1, 0));
+    watch_index   = LenW'($urandom_range(CFG.max_words - 1, 0));
+  end
+
+  gdk_bufpath_check #(
+      .CFG(CFG)
+  ) u_check (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tick         (tick),
+      .ctrl         (ctrl),
+      .alloc_req    (alloc_req),
+      .alloc_rsp    (alloc_rsp),
+      .buf_wr       (buf_wr),
+      .rd_req       (rd_req),
+      .rd_rsp       (rd_rsp),
+      .drain        (drain),
+      .flush        (flush),
+      .discard      (discard),
+      .out_word     (out_word),
+      .out_strobe   (out_strobe),
+      .occupancy    (u_alloc.occupancy),
+      .watch_request(watch_request),
+      .watch_slot   (watch_slot),
+      .watch_index  (watch_index)
+  );
+
   // Register file stand-in: staged settings become active after buffer_apply
   gdk_ctrl_t reset_settings;
   always_ff @(posedge clk or negedge rst_n) begin
