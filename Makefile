@@ -29,6 +29,7 @@ export SIM_RUN SIM_RANDOM_INIT SIM_ERROR_REGEX SIM_BUILD_ERROR_REGEX
 
 .PHONY: all lint elab test test-unit test-top targets synth synth-unit check-tools versions clean
 .PHONY: mutants mutants-all mutants-eqy
+.PHONY: formal formal-proofs formal-check-tools
 .PHONY: $(addprefix synth-,$(BUILDS))
 .PHONY: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
@@ -87,6 +88,31 @@ mutants-all:
 mutants-eqy:
 	$(PYTHON) dv/mutants/run.py --all --prove --jobs $(JOBS) --timeout $(EQY_TIMEOUT) --table $(MUTANT_TABLE) \
 	  --out $(OUT)/mutants
+
+# FORMAL
+# The proofs of the buffer path in the proof build run as SymbiYosys tasks, JOBS of them at a time,
+# followed by the equivalence proofs of the mutation rows. A task passes only on a full proof or,
+# for the cover task, on every cover statement reached.
+FORMAL_DIR   := dv/formal
+FORMAL_TASKS := safety nodrop order progress cover
+
+formal: formal-proofs mutants-eqy
+
+formal-check-tools:
+	@for command in sby yosys yosys-smtbmc yices-smt2 eqy; do \
+	  command -v $$command > /dev/null || { echo "$$command is not installed" >&2; exit 1; }; \
+	done
+
+formal-proofs: formal-check-tools
+	@rm -rf $(OUT)/formal
+	@mkdir -p $(OUT)/formal
+	@status=0; printf '%s\n' $(FORMAL_TASKS) | xargs -P $(JOBS) -I{} sh -c \
+	  'cd $(FORMAL_DIR) && sby -f -d $(abspath $(OUT))/formal/{} gdk_bufpath.sby {} > $(abspath $(OUT))/formal/{}.log 2>&1' \
+	  || status=$$?; \
+	for task in $(FORMAL_TASKS); do \
+	  echo "$$task: $$(grep -ho 'DONE ([A-Z]*, rc=[0-9]*)' $(OUT)/formal/$$task.log || echo 'no result')"; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "formal: a task did not pass, logs in $(OUT)/formal"; exit 1; fi
 
 # SYNTHESIS
 # make synth is the default build, make synth-minimal the build without the optional modes.
