@@ -357,7 +357,7 @@ in the second cycle of its crossing        15
 in the first cycle of its crossing         16
 =========================================  ======
 
-Each crossing by which ``D`` exceeds the largest ``λ`` adds two cycles. With ``T`` words buffered a packet's first word has at most ``T - 1`` words ahead of it and ``K`` rows carry ``T`` words, so it leaves at most 32 rows (64 cycles) later than with an empty buffer.
+Each crossing by which ``D`` exceeds the largest ``λ`` adds two cycles. With ``T`` words buffered a packet's first word has at most ``T - 1`` words ahead of it and ``K`` rows carry ``T`` words, so it leaves at most 32 rows (64 cycles) later than with an empty buffer. At any lane count, a word written to the buffer therefore leaves at the latest in the ``K``-th row counted from the first row sampled after its write, which is within ``2K + 2`` cycles of the write, unless a buffer reset discards it.
 
 Registers
 ---------
