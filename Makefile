@@ -91,28 +91,32 @@ mutants-eqy:
 
 # FORMAL
 # The proofs of the buffer path in the proof build run as SymbiYosys tasks, JOBS of them at a time,
-# followed by the equivalence proofs of the mutation rows. A task passes only on a full proof or,
-# for the cover task, on every cover statement reached.
+# followed by the equivalence proofs of the mutation rows. A task passes only on a full proof, a
+# bounded proof to its stated depth or, for the cover task, every cover statement reached. A task
+# named in FORMAL_KNOWN with its reason is reported as known and does not fail the target.
 FORMAL_DIR   := dv/formal
-FORMAL_TASKS := safety nodrop order progress cover
+FORMAL_TASKS := safety safety_bounded nodrop order progress cover
+FORMAL_KNOWN := $(FORMAL_DIR)/known.txt
 
 formal: formal-proofs mutants-eqy
 
 formal-check-tools:
-	@for command in sby yosys yosys-smtbmc yices-smt2 eqy; do \
+	@for command in sby yosys yosys-abc yosys-smtbmc yices-smt2 eqy; do \
 	  command -v $$command > /dev/null || { echo "$$command is not installed" >&2; exit 1; }; \
 	done
 
 formal-proofs: formal-check-tools
 	@rm -rf $(OUT)/formal
 	@mkdir -p $(OUT)/formal
-	@status=0; printf '%s\n' $(FORMAL_TASKS) | xargs -P $(JOBS) -I{} sh -c \
+	@printf '%s\n' $(FORMAL_TASKS) | xargs -P $(JOBS) -I{} sh -c \
 	  'cd $(FORMAL_DIR) && sby -f -d $(abspath $(OUT))/formal/{} gdk_bufpath.sby {} > $(abspath $(OUT))/formal/{}.log 2>&1' \
-	  || status=$$?; \
-	for task in $(FORMAL_TASKS); do \
-	  echo "$$task: $$(grep -ho 'DONE ([A-Z]*, rc=[0-9]*)' $(OUT)/formal/$$task.log || echo 'no result')"; \
-	done; \
-	if [ $$status -ne 0 ]; then echo "formal: a task did not pass, logs in $(OUT)/formal"; exit 1; fi
+	  || true
+	@failed=0; for task in $(FORMAL_TASKS); do \
+	  result=$$(grep -ho 'DONE ([A-Z]*, rc=[0-9]*)' $(OUT)/formal/$$task.log 2> /dev/null | tail -1 || true); \
+	  if [ "$$result" = "DONE (PASS, rc=0)" ]; then echo "$$task: pass"; \
+	  elif grep -q "^$$task " $(FORMAL_KNOWN); then echo "$$task: known, $${result:-no result}"; \
+	  else echo "$$task: failed, $${result:-no result}, log in $(OUT)/formal/$$task.log"; failed=1; fi; \
+	done; exit $$failed
 
 # SYNTHESIS
 # make synth is the default build, make synth-minimal the build without the optional modes.

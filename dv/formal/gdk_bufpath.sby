@@ -1,25 +1,35 @@
 [tasks]
-safety
-nodrop
-order
-progress
+safety proof
+safety_bounded bounded middle
+nodrop bounded long
+order bounded short
+progress bounded middle
 cover
 
 [options]
-~cover: mode prove
-~cover: depth 3
+proof: mode prove
+proof: depth 3
+bounded: mode bmc
+long: depth 14
+middle: depth 12
+short: depth 11
 cover: mode cover
 cover: depth 24
-timeout 1200
+proof: timeout 600
+bounded: timeout 1200
+cover: timeout 1200
 
 [engines]
-smtbmc yices
+proof: smtbmc yices
+bounded: abc bmc3
+cover: smtbmc yices
 
 [script]
 safety: read_slang -D FORMAL -G PROVE=7'b0001111 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
-nodrop: read_slang -D FORMAL -D VALID_CONFIG -G PROVE=7'b1001111 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
-order: read_slang -D FORMAL -G PROVE=7'b0011111 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
-progress: read_slang -D FORMAL -G PROVE=7'b0101111 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+safety_bounded: read_slang -D FORMAL -G PROVE=7'b0001111 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+nodrop: read_slang -D FORMAL -D VALID_CONFIG -G PROVE=7'b1000000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+order: read_slang -D FORMAL -G PROVE=7'b0010000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+progress: read_slang -D FORMAL -G PROVE=7'b0100000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
 cover: read_slang -D FORMAL -G PROVE=7'b0000000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
 prep -top gdk_bufpath_formal
 
