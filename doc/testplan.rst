@@ -287,6 +287,72 @@ Test                           What it covers
 
 The runs are listed in ``dv/regs/tests.txt``. The default build runs every test, the minimal build runs ``reset_values``, ``write_read`` and ``config_error``, and the ``reset_values`` and ``first_cycle_after_reset`` runs also start once from a random initial state.
 
+Formal proofs
+-------------
+
+The allocator, the shared buffer and the output formatter are proved together in the proof build (two modules, 16 words, 8 banks, 8 output lanes, packets of at most 6 words). The harness ``dv/formal/gdk_bufpath_formal.sv`` wires them as the top level does and adds a packer stand-in that requests, takes the response and writes the granted packets. The properties sit in the checker ``dv/formal/gdk_bufpath_check.sv``. Each is written once as the single expression that the proof reads and once as an implication for the simulator, and the checker runs in every buffer-path unit test and every top-level test of both builds. ``make formal`` runs the SymbiYosys tasks of ``dv/formal/gdk_bufpath.sby``, ``JOBS`` at a time, and then ``make mutants-eqy``.
+
+Everything else is a free input: the settings at reset and at every switch (invalid ones included), buffer resets, requests, kept counts, every packet word, the status-word inputs, and the choice of the watched word. The assumptions are these:
+
+=================================================================  ============================================
+Assumption                                                         Allowed by
+=================================================================  ============================================
+A crossing is two cycles and the strobe marks its first cycle.     Crossings and counters
+The phase after reset is free.
+A buffer reset acts in the first cycle of a crossing.              Fast commands
+The active settings change only at the buffer switch.              Allocation, When a write applies
+At most one request per crossing, in its first cycle, and the      Decision timing, and the architecture note,
+granted packets are written in the cycle after the response.       Interfaces between units
+A kept count is 0 to 12, the cells of a proof-build module, so     Packets
+a packet has 1 to 6 words.
+The active configuration is valid (task ``nodrop`` only).          Validity and drops
+=================================================================  ============================================
+
+The watched word is the usual device for order and integrity. The solver picks one written word, the checker counts the words ahead of it, and the word must be popped at exactly that place with its module tag and start bit, and appear at the matching lane of the next output row, behind the status word in a status row. A word of a packet whose earlier words have left must leave in the next row that has a free lane. A buffer reset that discards the word ends the watch.
+
+Results
+~~~~~~~
+
+=================================================  ====================  ==================  ========
+Property                                           Task                  Result              Engine
+=================================================  ====================  ==================  ========
+1. Buffered words within the depth and ``T``,      ``safety_bounded``    bounded, 12 cycles  bmc3
+   writes within the free words
+2. No module over ``R[m] + C[m]``, decided or      ``safety_bounded``    bounded, 12 cycles  bmc3
+   buffered
+3. Exact occupancy: ``o[m]`` equals the buffered   ``safety_bounded``    bounded, 12 cycles  bmc3
+   words plus those granted but not written and
+   those popped but not yet reported, and each
+   drain report equals the words popped
+4. Isolation: a module with ``o[m] + w <= R[m]``   ``safety_bounded``    bounded, 12 cycles  bmc3
+   is written in full while ``sum(R[m]) <= T``
+1 to 4, unbounded                                  ``safety``            undecided, known    smtbmc
+5. Order and integrity of the watched word         ``order``             bounded, 11 cycles  bmc3
+6. Progress: a written word leaves by the          ``progress``          bounded, 12 cycles  bmc3
+   ``K``-th row counted from its visibility row
+7. No drop under a valid configuration             ``nodrop``            bounded, 14 cycles  bmc3
+=================================================  ====================  ==================  ========
+
+A bounded result holds for every trace of that many cycles from reset, with the phase, settings and traffic free, so it covers a few crossings. The cover task shows that the decided words reach ``T`` within that depth. The bounded tasks are ``safety_bounded``, ``order``, ``progress`` and ``nodrop``, run by ABC's ``bmc3``. The depths are those that finish within a few minutes each on a loaded machine. Order at 11 cycles sees the first words leave but no status row after reset other than row 0.
+
+Task ``safety`` tries to prove properties 1 to 4 unbounded by k-induction at depth 3 (smtbmc with yices). The harness adds strengthening invariants for it: the request pipeline and the packer, the active limits against the settings, the formatter rows against the checker's own row count, the buffer pointers and stored count, the module tags and the packet chain of the buffered words from the head (every start followed by exactly its length), the registered read response against the words at the head, the pool use ``U <= max(0, P)``, the words in flight within ``T`` and within ``R[m] + C[m]``, and nothing held by a disabled module. The base case passes. The induction step had not finished after 25 minutes with yices or 20 minutes with boolector, so the task is listed in ``dv/formal/known.txt`` and reported as known. No counterexample was found by any task. The no-drop property also needs the history of the headroom argument (the words that still count after a module's last full packet), which no invariant captures yet, so its induction was not tried beyond a first step that failed on a state no trace reaches.
+
+With ``JOBS=2`` the proof tasks took 10 minutes, because ``safety`` runs to its limit of 600 seconds. The bounded tasks took 36 to 106 seconds each. ``make mutants-eqy`` took 33 minutes with one job on a loaded machine, so ``make formal`` runs well past the ten minutes it aims at.
+
+The cover statements show that each antecedent is reached. Task ``cover`` runs them from reset to a depth of 24 cycles with any settings.
+
+===========================  ===============================================================  ==========
+Cover statement              Reached state                                                    Result
+===========================  ===============================================================  ==========
+``c_limit_reached``          the decided words equal ``T``                                    step 6
+``c_cap_reached``            module 0 holds ``R[0] + C[0]`` words                             step 4
+``c_all_in_flight``          module 0 has words granted, buffered and popped at once          step 8
+``c_isolation``              module 0 fits its reservation while module 1 is truncated        step 4
+``c_valid_truncated``        a truncated packet under a valid configuration                   step 4
+``c_watch_behind_status``    the watched word, not a first word, leaves in a status row       step 19
+``c_watch_last_row``         the watched word leaves in the ``K``-th row after it is visible  step 9
+===========================  ===============================================================  ==========
+
 Mutation check
 --------------
 
@@ -384,5 +450,5 @@ Known gaps
 ----------
 
 - Line and branch coverage is not measured yet, and the cover points above are printed by each run but not yet summed over the suite by a make target.
-- The formal proofs on the allocator and buffer in the proof build are not written yet.
+- Every formal property is proved only to a bound of 11 to 14 cycles from reset, and the k-induction of properties 1 to 4 has not closed within its time limit (see `Formal proofs`_).
 - The netlist checks run on the synthesized register file. The routed netlist and the top-level netlist test are not run, because layout is not run yet.
