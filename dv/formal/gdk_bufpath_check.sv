@@ -452,7 +452,7 @@ module gdk_bufpath_check
       && wide_t'(occupancy[0]) == wide_t'(ctrl.reservation[0]) + wide_t'(ctrl.cap[0]));
   c_all_in_flight :
   cover property (@(posedge clk) disable iff (!rst_n)
-      !flush && pending[0] != '0 && unreported[0] != '0 && buffered[0] != '0);
+      !flush && granted[0] != '0 && unreported[0] != '0 && buffered[0] != '0);
   c_isolation :
   cover property (@(posedge clk) disable iff (!rst_n)
       alloc_rsp.valid && !decision_flushed && request_enabled[1][0] && request_fits[1][0]
