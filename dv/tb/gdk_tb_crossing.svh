@@ -26,7 +26,6 @@ class gdk_tb_crossing;
   bit [7:0] rpt_period = 1;
   int unsigned repeat_count;
   bit [35:0] unused_lanes;  // lanes whose words the aligner does not use, codes zero
-  gdk_tb_crossing alternate;  // the other outcome where the specification leaves two open
 
   function gdk_tb_crossing copy();
     gdk_tb_crossing other = new();

@@ -107,9 +107,10 @@ class gdk_tb_scoreboard;
     model.buffer_reset(crossing, staged);
   endfunction
 
-  // The crossing aligned in crossing y + 1 is the first with the new D, and its row is y + 5.
+  // A link reset sent in crossing c acts in c + 1, and the crossing aligned in c + 3 is the first
+  // with the new D. Its row is c + 7.
   function void link_reset(int unsigned crossing, int unsigned latency);
-    latency_row.push_back(crossing + 5);
+    latency_row.push_back(crossing + 7);
     latency_value.push_back(latency);
   endfunction
 
@@ -228,9 +229,6 @@ class gdk_tb_scoreboard;
       known[m] = !loose[m] && !unknown_at(number);
       if (alternate != null && gdk_tb_model::packet(data, alternate, m).length() != words[m])
         known[m] = 1'b0;
-      if (data.alternate != null &&
-          gdk_tb_model::packet(data.alternate, primary, m).length() != words[m])
-        known[m] = 1'b0;
       if (!comparing(number) && gdk_tb_model::packet(zero, primary, m).length() != words[m])
         known[m] = 1'b0;
     end
@@ -339,8 +337,6 @@ class gdk_tb_scoreboard;
     content(slot.number, primary, alternate);
     wanted.push_back(gdk_tb_model::packet(data, primary, slot.module_index));
     if (alternate != null) wanted.push_back(gdk_tb_model::packet(data, alternate, slot.module_index));
-    if (data.alternate != null)
-      wanted.push_back(gdk_tb_model::packet(data.alternate, primary, slot.module_index));
     foreach (wanted[i]) begin
       if (seen.truncated) wanted[i] = wanted[i].as_truncated();
       if (slot.error_owed) begin

@@ -50,37 +50,34 @@ class gdk_tb_stimulus;
   bit [4:0] bc_count;
   bit [7:0] rpt_period;
   bit [3:0] ref_latency_written;
-  int unsigned reference_latency;  // D
+  int unsigned reference_latency;  // D of the lanes, from the crossing of the link reset
+  int unsigned aligned_latency;  // D of the aligned crossings, two crossings later
+  int unsigned latency_from[int unsigned];  // D of the aligned crossings by first crossing
   int unsigned link_reset_crossing;
   bit link_reset_due;
   int unsigned repeat_count;
-  bit restart[int unsigned];  // first sender crossings after a counter reset
+  bit restart[int unsigned];  // crossings in which a counter reset acted
 
   // Aligned crossings, one view each for the scoreboard, by row
   gdk_tb_crossing aligned_view[$];
   int unsigned aligned_row[$];
 
   // ALIGNER MODEL
-  // Relock after a link reset or a loss of lock, crossing-id mismatches and the aligned crossing
-  // counter, taken from the specification. Tests that need them switch them on.
+  // Lock, loss of lock, crossing-id checks and the aligned crossing counter, taken from the
+  // specification. Tests that need them switch them on.
   bit aligner_model;
   int unsigned lock_good = 4;
   int unsigned lock_bad = 4;
-  int unsigned lane_down_from[36];  // first aligned crossing without the lane
-  int unsigned lane_up_from[36];  // first aligned crossing with the lane again
-  int unsigned lane_open_at[36];  // aligned crossing that may or may not use the lane
-  int unsigned lane_bad[36];  // consecutive bad events
-  int unsigned lane_lock_at[36];  // local crossing of the last lock
-  int unsigned lane_delay[36];  // delay taken at that lock
-  bit [3:0] header_seen[36][32];  // header at the lane's offset, by local crossing mod 32
-  bit header_good[36][32];
-  bit [35:0] mismatch_before;
+  bit lane_locked[36];
+  int unsigned lane_count[36];  // good headers while searching, bad events while locked
+  int unsigned lane_latency[36];  // taken at the last lock
+  int unsigned lane_delay[36];
+  int unsigned lane_up_from[36];  // first aligned crossing that may use the lane
+  bit [3:0] header_seen[36][32];  // by local crossing mod 32
+  bit header_kept[36][32];  // header judged good by the locked lane
   bit [4:0] local_id[int unsigned];  // by local crossing
   bit [4:0] aligned_counter;
-  int unsigned count_up_left;
-  int unsigned reset_free_at;  // first crossing whose counter reset the counter follows again
   int unsigned mismatches;  // lane words with a crossing-id mismatch
-  int unsigned mismatches_open;  // the same in a crossing that may have lost the lane first
   int unsigned losses[3];  // lanes that lost lock, by module
 
   function new(virtual gdk_conc_if vif, gdk_tb_generator generator);
@@ -102,6 +99,8 @@ class gdk_tb_stimulus;
     rpt_period = 1;
     ref_latency_written = 4;
     reference_latency = 4;
+    aligned_latency = 4;
+    latency_from.delete();
     link_reset_due = 1'b0;
     repeat_count = 0;
     awaited.delete();
@@ -110,20 +109,11 @@ class gdk_tb_stimulus;
     aligned_view.delete();
     aligned_row.delete();
     local_id.delete();
-    foreach (lane_down_from[i]) begin
-      lane_down_from[i] = 0;
-      lane_up_from[i] = '1;
-      lane_open_at[i] = 0;
-      lane_bad[i] = 0;
-      lane_lock_at[i] = '1;
-      lane_delay[i] = 0;
-    end
-    mismatch_before = '0;
+    drop_lanes();
+    header_seen = '{default: '0};
+    header_kept = '{default: '0};
     aligned_counter = '0;
-    count_up_left = 0;
-    reset_free_at = 0;
     mismatches = 0;
-    mismatches_open = 0;
     losses = '{0, 0, 0};
   endfunction
 
@@ -212,99 +202,109 @@ class gdk_tb_stimulus;
     commits = waiting;
   endfunction
 
-  // A counter reset acting in crossing y makes the counter count up in the D crossings aligned
-  // from y + 2 on. A second reset less than D + 2 crossings later is not followed.
-  function bit [4:0] next_counter();
-    int unsigned earlier = crossing - 2;
-    if (crossing >= 2 && restart.exists(earlier) && crossing >= reset_free_at) begin
-      count_up_left = reference_latency;
-      reset_free_at = crossing + reference_latency + 2;
-    end
-    if (count_up_left > 0) begin
-      count_up_left--;
-      return aligned_counter + 1;
-    end
-    if (crossing < 2 || !local_id.exists(earlier)) return aligned_counter + 1;
-    return local_id[earlier] - 5'(reference_latency);
+  // Rules 1 to 3 of the aligned crossing counter, with the D of the crossing aligned now
+  function bit restarts(int unsigned latency);
+    return crossing >= latency + 2 && restart.exists(crossing - latency - 2);
   endfunction
 
-  // A lane drops at a link reset and relocks on the words of crossing y + LockGood - 1. Each
-  // crossing it is locked adds a bad event for a header that does not step and one for a mismatch
-  // in the crossing before, and the lane loses lock when they reach LockBad in a row. It then
-  // relocks after LockGood crossings with the latency it has by then. The specification does not
-  // say whether the crossing aligned in the crossing of the loss still uses the lane, so that
-  // crossing is left open.
-  function bit [35:0] lanes_unused(gdk_tb_crossing data, output bit [35:0] open_lanes);
-    bit [35:0] unused = '0;
-    bit [35:0] mismatch = '0;
-    int unsigned good = (lock_good == 0) ? 1 : lock_good;
-    int unsigned bad = (lock_bad == 0) ? 1 : lock_bad;
-    open_lanes = '0;
+  function bit [4:0] next_counter(int unsigned latency);
+    if (restarts(latency)) return '0;
+    for (int unsigned back = 2; back <= latency + 1; back++) begin
+      if (crossing >= back && restart.exists(crossing - back)) return aligned_counter + 5'd1;
+    end
+    if (crossing < 2 || !local_id.exists(crossing - 2)) return aligned_counter + 5'd1;
+    return local_id[crossing-2] - 5'(latency);
+  endfunction
+
+  function void drop_lanes();
     foreach (lane[i]) begin
-      int unsigned delay = (reference_latency - lane[i].latency) & 15;
-      int unsigned source = (crossing - 2 - lane_delay[i]) % 32;
-      bit locked = crossing > lane_lock_at[i];
+      lane_locked[i] = 1'b0;
+      lane_count[i] = 0;
+      lane_up_from[i] = '1;
+    end
+  endfunction
+
+  // Lane words of this crossing at offset 0, every lane word arriving whole
+  function void record_headers();
+    foreach (lane[i]) begin
       bit [31:0] word = sender_word(i, int'(crossing) - int'(lane[i].latency));
-      bit [3:0] header = word[31:28];
-      int unsigned events;
+      header_seen[i][crossing%32] = word[31:28];
+      header_kept[i][crossing%32] = 1'b0;
+    end
+  endfunction
 
-      // Raw header, where a locked lane takes a step to 0 as good
-      header_seen[i][crossing%32] = header;
-      header_good[i][crossing%32] = header == header_seen[i][(crossing-1)%32] + 4'd1 || header == 0;
-      events = int'(locked && !header_good[i][crossing%32]) + int'(mismatch_before[i]);
-      lane_bad[i] = (events == 0) ? 0 : lane_bad[i] + events;
-      if (locked && lane_bad[i] >= bad) begin
-        lane_open_at[i] = crossing;
-        lane_down_from[i] = crossing + 1;
-        lane_up_from[i] = (delay > 7) ? '1 : crossing + good + 3 + delay;
-        lane_lock_at[i] = crossing + good;
-        lane_bad[i] = 0;
-        if (lane_delay[i] <= 7) losses[i/12]++;
-      end
-
-      // Delayed word of this aligned crossing
-      open_lanes[i] = lane_open_at[i] == crossing && crossing != 0;
-      unused[i] = crossing >= lane_down_from[i] && crossing < lane_up_from[i];
-      if (!unused[i] && !header_good[i][source]) begin
+  // Check of the crossing aligned now. The loss of lock decided on the words of the crossing
+  // before comes after it, so a lane that loses lock there is still checked here.
+  function bit [35:0] check_lanes(output bit [35:0] mismatch);
+    bit [35:0] unused = '0;
+    mismatch = '0;
+    foreach (lane[i]) begin
+      int unsigned source = (crossing - 2 - lane_delay[i]) % 32;
+      if (crossing < lane_up_from[i] || !header_kept[i][source]) begin
         unused[i] = 1'b1;
-      end else if (data != null && !unused[i] && header_seen[i][source] != aligned_counter[3:0]) begin
-        if (open_lanes[i]) begin
-          unused[i] = 1'b1;
-          mismatches_open++;
-        end else begin
-          mismatch[i] = 1'b1;
-          mismatches++;
+      end else if (header_seen[i][source] != aligned_counter[3:0]) begin
+        unused[i] = 1'b1;
+        mismatch[i] = 1'b1;
+        mismatches++;
+      end
+    end
+    return unused;
+  endfunction
+
+  // The words of the crossing before, judged at the start of this one. A locked lane takes a
+  // header of 0 as good in the words of y + latency after a counter reset in y, and its mismatch
+  // in the crossing aligned now is a bad event of these words. A lane that locks on the words of
+  // x is used from the crossing aligned in x + 3 + d, the first whose words it judged itself.
+  function void judge_lanes(bit [35:0] mismatch);
+    int unsigned good_needed = (lock_good == 0) ? 1 : lock_good;
+    int unsigned bad_needed = (lock_bad == 0) ? 1 : lock_bad;
+    int unsigned words = crossing - 1;
+    if (crossing == 0) return;
+    foreach (lane[i]) begin
+      bit [3:0] header = header_seen[i][words%32];
+      bit stepped = header == header_seen[i][(words-1)%32] + 4'd1;
+      if (lane_locked[i]) begin
+        bit good = stepped || (header == 0 && words >= lane_latency[i] &&
+                               restart.exists(words - lane_latency[i]));
+        int unsigned events = int'(!good) + int'(mismatch[i]);
+        header_kept[i][words%32] = good;
+        lane_count[i] = (events == 0) ? 0 : lane_count[i] + events;
+        if (lane_count[i] >= bad_needed) begin
+          if (lane_delay[i] <= 7) losses[i/12]++;
+          lane_locked[i] = 1'b0;
+          lane_count[i] = 0;
+          lane_up_from[i] = '1;
+        end
+      end else begin
+        lane_count[i] = stepped ? lane_count[i] + 1 : 0;
+        if (lane_count[i] >= good_needed && local_id.exists(words)) begin
+          lane_latency[i] = 4'(local_id[words] - 5'(header));
+          lane_delay[i] = (reference_latency - lane_latency[i]) & 15;
+          lane_locked[i] = 1'b1;
+          lane_count[i] = 0;
+          lane_up_from[i] = (lane_delay[i] > 7) ? '1 : words + 3 + lane_delay[i];
         end
       end
-      if (lane_open_at[i] == crossing) lane_delay[i] = delay;
     end
-    mismatch_before = mismatch;
-    return unused | mismatch;
-  endfunction
-
-  function void link_reset_lanes();
-    int unsigned good = (lock_good == 0) ? 1 : lock_good;
-    foreach (lane[i]) begin
-      int unsigned delay = (reference_latency - lane[i].latency) & 15;
-      lane_down_from[i] = link_reset_crossing + 1;
-      lane_up_from[i] = (delay > 7) ? '1 : link_reset_crossing + good + 2 + delay;
-      lane_lock_at[i] = link_reset_crossing + good - 1;
-      lane_delay[i] = delay;
-      lane_open_at[i] = 0;
-      lane_bad[i] = 0;
-    end
-    mismatch_before = '0;
   endfunction
 
   // The crossing aligned in this crossing takes the settings and the repeater count. A sender
-  // crossing aligned twice, after a link reset that raises D, gets a view of its own.
+  // crossing aligned twice, after a link reset that raises D, gets a view of its own. A link
+  // reset acting now drops the lanes after the check of this crossing, and its D reaches the
+  // aligned crossings two crossings later.
   function void align();
-    int number = int'(crossing) - int'(reference_latency) - 2;
+    int number;
     int unsigned period = (rpt_period == 0) ? 1 : rpt_period;
     gdk_tb_crossing data = null;
     bit [35:0] unused = '0;
-    bit [35:0] open_lanes = '0;
-    if (crossing == 2 || (number >= 0 && restart.exists(number))) begin
+    bit [35:0] mismatch = '0;
+    bit link_reset_now = link_reset_due && link_reset_crossing == crossing;
+    if (latency_from.exists(crossing)) begin
+      aligned_latency = latency_from[crossing];
+      latency_from.delete(crossing);
+    end
+    number = int'(crossing) - int'(aligned_latency) - 2;
+    if (crossing == 2 || restarts(aligned_latency)) begin
       repeat_count = 0;
     end else begin
       if (repeat_count + 1 > period) gdk_tb_cover::hit("repeater_period_below_count");
@@ -312,13 +312,14 @@ class gdk_tb_stimulus;
     end
     if (number >= 0 && history.exists(number)) data = history[number];
     if (aligner_model) begin
-      aligned_counter = next_counter();
-      unused = lanes_unused(data, open_lanes);
+      aligned_counter = next_counter(aligned_latency);
+      record_headers();
+      unused = check_lanes(mismatch);
+      if (!link_reset_now) judge_lanes(mismatch);
     end
     if (data != null) begin
       gdk_tb_crossing view = data;
-      if (data.aligned || unused != 0 || open_lanes != 0 ||
-          (aligner_model && aligned_counter != data.xid)) begin
+      if (data.aligned || unused != 0 || (aligner_model && aligned_counter != data.xid)) begin
         view = data.copy();
       end
       view.aligned = 1'b1;
@@ -329,17 +330,14 @@ class gdk_tb_stimulus;
       view.repeat_count = repeat_count;
       view.unused_lanes = unused;
       if (aligner_model) view.xid = aligned_counter;
-      if (open_lanes & ~unused) begin
-        view.alternate = view.copy();
-        view.alternate.unused_lanes = unused | open_lanes;
-      end
       aligned_view.push_back(view);
       aligned_row.push_back(crossing + 4);
     end
-    if (link_reset_due && link_reset_crossing == crossing) begin
+    if (link_reset_now) begin
       reference_latency = ref_latency_written;
+      latency_from[crossing+2] = ref_latency_written;
       link_reset_due = 1'b0;
-      link_reset_lanes();
+      drop_lanes();
     end
   endfunction
 

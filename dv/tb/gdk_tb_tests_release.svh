@@ -167,22 +167,23 @@ class gdk_tb_release_tests;
   endtask
 
   // TWO COUNTER RESETS CLOSER THAN D + 2
-  // Each spacing from 1 to D + 1 is sent under Poisson and under saturated traffic. The counter
-  // follows the first reset only, so the sender crossings between the two get the crossing ids of
-  // the second and mismatch on every lane.
+  // Each spacing from 1 to D + 1 is sent under Poisson and under saturated traffic. Every reset is
+  // followed on its own, so every crossing keeps the id of its sender crossing, the first sender
+  // crossing after each reset has id 0, and no lane mismatches or loses lock.
   task counter_pair();
     gdk_tb_config settings = tests.standard();
     int unsigned latency;
     int unsigned first[$];
     int unsigned second[$];
-    int unsigned flagged_outside = 0;
-    int unsigned window_packets = 0;
+    int unsigned resets[$];  // every counter reset since the start of traffic, in order
+    int unsigned around_pairs = 0;
+    int unsigned around_expected = 0;
+    int unsigned zero_ids = 0;
     longint unsigned value;
     longint unsigned mismatch_start;
     longint unsigned loss_start[3];
     longint unsigned relock_start[3];
     int unsigned model_mismatches;
-    int unsigned model_open;
     int unsigned model_losses[3];
 
     settings.ref_latency = tests.plusarg("REFLAT", 4);
@@ -192,10 +193,10 @@ class gdk_tb_release_tests;
     model_aligner(settings);
     tests.bring_up(settings);
     env.generator.mean = '{4.0, 4.0, 4.0};
+    resets.push_back(env.stimulus.zero_crossing);
 
     read_counter(gdk_pkg::RegXidMismatch, mismatch_start);
     model_mismatches = env.stimulus.mismatches;
-    model_open = env.stimulus.mismatches_open;
     for (int m = 0; m < 3; m++) begin
       read_counter(module_counter(m, gdk_pkg::ModCntLockLoss), loss_start[m]);
       read_counter(module_counter(m, gdk_pkg::ModCntRelock), relock_start[m]);
@@ -212,22 +213,26 @@ class gdk_tb_release_tests;
         second.push_back(env.stimulus.crossing + 2);
         env.stimulus.send(4'h1);
         $display("counter resets act in crossings %0d and %0d", first[$], second[$]);
+        resets.push_back(first[$]);
+        resets.push_back(second[$]);
         env.crossings(32);
       end
     end
     env.generator.set_profile(PROFILE_QUIET);
     env.crossings(60);
 
-    // Lane counters against the aligner model
+    // Lane counters against the aligner model, which must find no mismatch and no loss
     read_counter(gdk_pkg::RegXidMismatch, value);
     model_mismatches = env.stimulus.mismatches - model_mismatches;
-    model_open = env.stimulus.mismatches_open - model_open;
-    env.check(value - mismatch_start >= model_mismatches &&
-                  value - mismatch_start <= model_mismatches + model_open, $sformatf(
-              "XidMismatch grew by %0d, the specification gives %0d to %0d",
-              value - mismatch_start, model_mismatches, model_mismatches + model_open));
+    env.check(model_mismatches == 0, $sformatf(
+              "the aligner model has %0d lane mismatches around close counter resets",
+              model_mismatches));
+    env.check(value - mismatch_start == model_mismatches, $sformatf(
+              "XidMismatch grew by %0d, expected %0d", value - mismatch_start, model_mismatches));
     for (int m = 0; m < 3; m++) begin
       model_losses[m] = env.stimulus.losses[m] - model_losses[m];
+      env.check(model_losses[m] == 0, $sformatf(
+                "the aligner model has %0d losses of lock in module %0d", model_losses[m], m));
       read_counter(module_counter(m, gdk_pkg::ModCntLockLoss), value);
       env.check(value - loss_start[m] == model_losses[m], $sformatf(
                 "module %0d LockLoss grew by %0d, expected %0d", m, value - loss_start[m],
@@ -241,41 +246,31 @@ class gdk_tb_release_tests;
              latency, settings.lock_bad, model_mismatches, model_losses[0], model_losses[1],
              model_losses[2]);
 
-    // Affected crossings by the specification. A pair y1, y2 = y1 + s mismatches in the crossings
-    // aligned from y1 + max(s, D) + 2 to y2 + D + 1, with the ids counted from y2. Where that
-    // reaches LockBad crossings the lanes also drop from the crossing after it until they relock.
+    // Every packet carries the id of its sender crossing, counted from the last counter reset at
+    // or before it, and no error flag. The scoreboard has compared its cells.
     foreach (env.scoreboard.log_packet[i]) begin
       gdk_tb_packet seen = env.scoreboard.log_packet[i];
       int unsigned aligned_crossing = env.scoreboard.log_row[i] - 4;
-      bit in_window = 1'b0;
-      bit in_relock = 1'b0;
+      int unsigned last_reset = resets[0];
+      foreach (resets[r]) if (resets[r] <= seen.crossing) last_reset = resets[r];
+      env.check(seen.xid == 5'(seen.crossing - last_reset) && !seen.error, $sformatf(
+                "crossing aligned in %0d, sender crossing %0d after the counter reset in %0d: %s",
+                aligned_crossing, seen.crossing, last_reset, seen.describe()));
       foreach (first[p]) begin
-        int unsigned spacing = second[p] - first[p];
-        int unsigned start = first[p] + ((spacing > latency) ? spacing : latency) + 2;
-        int unsigned stop = second[p] + latency + 1;
-        int unsigned width = stop + 1 - start;
-        int unsigned bad = (settings.lock_bad == 0) ? 1 : settings.lock_bad;
-        if (aligned_crossing >= start && aligned_crossing <= stop) begin
-          in_window = 1'b1;
-          env.check(seen.error && seen.count == 0 && seen.xid == 5'(seen.crossing - second[p]),
-                    $sformatf("pair %0d and %0d, crossing aligned in %0d: %s", first[p],
-                              second[p], aligned_crossing, seen.describe()));
-        end
-        if (width >= bad && aligned_crossing >= start + bad &&
-            aligned_crossing <= start + bad + settings.lock_good + 3 + latency) begin
-          in_relock = 1'b1;
-        end
+        if (aligned_crossing >= first[p] + 2 && aligned_crossing <= second[p] + latency + 2)
+          around_pairs++;
       end
-      if (in_window) window_packets++;
-      if (seen.error && !in_window && !in_relock) begin
-        flagged_outside++;
-        env.check(1'b0, $sformatf("error flag outside the affected crossings, aligned in %0d: %s",
-                                  aligned_crossing, seen.describe()));
-      end
+      for (int r = 1; r < resets.size(); r++) if (seen.crossing == resets[r]) zero_ids++;
     end
-    $display("counter reset pairs: %0d packets in the mismatch windows, %0d flagged outside",
-             window_packets, flagged_outside);
-    env.check(window_packets > 0, "no packet fell in a mismatch window");
+    foreach (first[p]) around_expected += 3 * (second[p] + latency + 1 - first[p]);
+    $display("counter reset pairs: %0d packets aligned around the pairs, %0d with id 0",
+             around_pairs, zero_ids);
+    env.check(around_pairs == around_expected, $sformatf(
+              "%0d packets aligned around the pairs of counter resets, expected %0d", around_pairs,
+              around_expected));
+    env.check(zero_ids == 3 * (resets.size() - 1), $sformatf(
+              "%0d packets of the first sender crossings after the counter resets, expected %0d",
+              zero_ids, 3 * (resets.size() - 1)));
     check_log_complete();
   endtask
 
