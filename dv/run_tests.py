@@ -193,18 +193,99 @@ def known_reason(known, name):
     return None
 
 
-# ONE RUN
-def command_for(run, root, template, random_template):
+# SIMULATOR
+@dataclass
+class Simulator:
+    prefix: str
+    run: str
+    random_init: str
+    error_pattern: re.Pattern
+    build: str
+    result: str
+
+
+def read_simulator(prefix):
+    run, random_init, error_regex, build, result = (
+        os.environ.get(f"{prefix}_{name}", "").strip() for name in ("RUN", "RANDOM_INIT", "ERROR_REGEX", "BUILD", "RESULT")
+    )
+    if not run or not random_init or not error_regex:
+        fail(
+            f"{prefix}_RUN, {prefix}_RANDOM_INIT and {prefix}_ERROR_REGEX must be set "
+            "(the Makefile takes them from tools/tools.mk or its coverage section)"
+        )
+    return Simulator(prefix, run, random_init, re.compile(error_regex), build, result)
+
+
+def fill(template, values):
+    return [word.format(**values) for word in shlex.split(template)]
+
+
+def launch(command, root, log_path, timeout):
+    """Runs one command with its output in log_path and gives its exit code, or a reason why it has none."""
+    with open(log_path, "w") as log:
+        log.write("# " + shlex.join(command) + "\n")
+        log.flush()
+        try:
+            process = subprocess.Popen(
+                command,
+                cwd=root,
+                stdin=subprocess.DEVNULL,
+                stdout=log,
+                stderr=subprocess.STDOUT,
+                start_new_session=True,
+            )
+        except OSError as error:
+            return None, f"did not start: {error}"
+
+        # The whole process group goes on a time-out, because the simulator may have started children.
+        try:
+            return process.wait(timeout=timeout), ""
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None, f"timed out after {timeout:.0f} s"
+
+
+# BUILD
+def build_name(runs):
+    return f"{runs[0].name.split('/')[0]}/build_{runs[0].filelist.stem}"
+
+
+def build_image(runs, root, simulator, timeout):
+    first = runs[0]
+    first.cache.mkdir(parents=True, exist_ok=True)
+    log = first.cache / "build.log"
     values = {
+        "filelist": str(first.filelist.relative_to(root)),
+        "top": first.top,
+        "cache": str(first.cache),
+    }
+    start = time.monotonic()
+    returncode, reason = launch(fill(simulator.build, values), root, log, timeout)
+    if returncode is None:
+        return Result(build_name(runs), False, f"build {reason}", time.monotonic() - start, log)
+    if returncode != 0:
+        return Result(build_name(runs), False, f"build exit code {returncode}", time.monotonic() - start, log)
+    return Result(build_name(runs), True, "", time.monotonic() - start, log)
+
+
+# ONE RUN
+def run_values(run, root):
+    return {
         "filelist": str(run.filelist.relative_to(root)),
         "top": run.top,
         "seed": run.seed,
         "dut": run.dut,
         "cache": str(run.cache),
+        "run": str(run.log.with_suffix("")),
     }
-    words = [word.format(**values) for word in shlex.split(template)]
+
+
+def command_for(run, root, simulator):
+    values = run_values(run, root)
+    words = fill(simulator.run, values)
     if run.random_init:
-        words += [word.format(**values) for word in shlex.split(random_template)]
+        words += fill(simulator.random_init, values)
     return words + run.plusargs
 
 
@@ -224,36 +305,23 @@ def judge(log, returncode, error_pattern):
     return True, ""
 
 
-def execute(run, root, template, random_template, error_pattern, timeout):
+def execute(run, root, simulator, timeout):
     run.log.parent.mkdir(parents=True, exist_ok=True)
     run.cache.mkdir(parents=True, exist_ok=True)
-    command = command_for(run, root, template, random_template)
+    result_file = Path(simulator.result.format(**run_values(run, root))) if simulator.result else None
+    if result_file:
+        result_file.unlink(missing_ok=True)
     start = time.monotonic()
 
-    with open(run.log, "w") as log:
-        log.write("# " + shlex.join(command) + "\n")
-        log.flush()
-        try:
-            process = subprocess.Popen(
-                command,
-                cwd=root,
-                stdin=subprocess.DEVNULL,
-                stdout=log,
-                stderr=subprocess.STDOUT,
-                start_new_session=True,
-            )
-        except OSError as error:
-            return Result(run.name, False, f"simulator did not start: {error}", 0.0, run.log)
+    returncode, reason = launch(command_for(run, root, simulator), root, run.log, timeout)
+    if returncode is None and reason.startswith("did not start"):
+        return Result(run.name, False, f"simulator {reason}", 0.0, run.log)
+    if returncode is None:
+        return Result(run.name, False, reason, time.monotonic() - start, run.log)
 
-        # The whole process group goes on a time-out, because the simulator may have started children.
-        try:
-            returncode = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return Result(run.name, False, f"timed out after {timeout:.0f} s", time.monotonic() - start, run.log)
-
-    passed, reason = judge(run.log, returncode, error_pattern)
+    passed, reason = judge(run.log, returncode, simulator.error_pattern)
+    if passed and result_file and not result_file.is_file():
+        passed, reason = False, f"no {os.path.relpath(result_file, root)}"
     return Result(run.name, passed, reason, time.monotonic() - start, run.log)
 
 
@@ -265,20 +333,24 @@ def main():
     parser.add_argument("--build", default="build/tests", help="folder for logs and compiled images")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=float, default=300.0, help="wall-clock limit of one run in seconds")
-    parser.add_argument("--known", default="dv/known_failures.txt")
+    parser.add_argument("--build-timeout", type=float, default=1800.0, help="wall-clock limit of one build in seconds")
+    parser.add_argument("--known", action="append", help="list of known failures, may repeat, dv/known_failures.txt if none")
     parser.add_argument("--list", default="tests.txt", help="name of the run list in each directory")
     parser.add_argument("--run", action="append", default=[], help="only the runs of this name or pattern, may repeat")
+    parser.add_argument(
+        "--simulator",
+        default="SIM",
+        help="prefix of the environment variables with the simulator commands, SIM for the simulator of make test",
+    )
     arguments = parser.parse_args()
 
     root = Path(arguments.root).resolve()
     build = (root / arguments.build).resolve()
-    template = os.environ.get("SIM_RUN", "").strip()
-    random_template = os.environ.get("SIM_RANDOM_INIT", "").strip()
-    error_regex = os.environ.get("SIM_ERROR_REGEX", "").strip()
-    if not template or not random_template or not error_regex:
-        fail("SIM_RUN, SIM_RANDOM_INIT and SIM_ERROR_REGEX must be set (the Makefile takes them from tools/tools.mk)")
-    error_pattern = re.compile(error_regex)
-    known = read_known(root / arguments.known)
+    simulator = read_simulator(arguments.simulator)
+    known_lists = arguments.known or ["dv/known_failures.txt"]
+    known = {}
+    for path in known_lists:
+        known.update(read_known(root / path))
 
     # COLLECT RUNS
     groups = {}
@@ -305,9 +377,11 @@ def main():
             results.append(Result(pattern, False, "no run of this name", 0.0, root))
 
     # REPORT
-    def report(result):
-        reason = known_reason(known, result.name)
-        if result.passed:
+    def report(result, build=False):
+        reason = None if build else known_reason(known, result.name)
+        if build and result.passed:
+            status, detail = "BUILT", ""
+        elif result.passed:
             status = "PASS" if reason is None else "XPASS"
             detail = "" if reason is None else f"listed as a known failure ({reason}) but passed"
         else:
@@ -320,27 +394,40 @@ def main():
     statuses = [report(result) for result in results]
 
     # RUN
-    # The first run of each file list compiles the image that the others of that list reuse, so they start after it.
+    # Without a build command the first run of each file list compiles the image that the others of that list
+    # reuse, so they start after it. With one, a build job comes first and every run of the list follows it.
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, arguments.jobs)) as pool:
         def submit(run):
-            return pool.submit(execute, run, root, template, random_template, error_pattern, arguments.timeout)
+            return pool.submit(execute, run, root, simulator, arguments.timeout)
 
-        pending = {submit(runs[0]): runs[1:] for runs in groups.values()}
+        pending = {}
+        if simulator.build:
+            for runs in sorted(groups.values(), key=len, reverse=True):
+                pending[pool.submit(build_image, runs, root, simulator, arguments.build_timeout)] = ("build", runs)
+        else:
+            pending = {submit(runs[0]): ("run", runs[1:]) for runs in groups.values()}
+
         while pending:
             done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
-                followers = pending.pop(future)
-                statuses.append(report(future.result()))
+                kind, followers = pending.pop(future)
+                result = future.result()
+                statuses.append(report(result, build=kind == "build"))
+                if kind == "build" and not result.passed:
+                    log = os.path.relpath(result.log, root)
+                    for run in followers:
+                        statuses.append(report(Result(run.name, False, f"no image, see {log}", 0.0, run.log)))
+                    continue
                 for run in followers:
-                    pending[submit(run)] = []
+                    pending[submit(run)] = ("run", [])
 
     # SUMMARY
     passed = statuses.count("PASS") + statuses.count("XPASS")
     failed = statuses.count("FAIL") + statuses.count("XFAIL")
     if statuses.count("XFAIL"):
-        print(f"{statuses.count('XFAIL')} of the failures are listed in {arguments.known}")
+        print(f"{statuses.count('XFAIL')} of the failures are listed in {' and '.join(known_lists)}")
     if statuses.count("XPASS"):
-        print(f"{statuses.count('XPASS')} runs listed in {arguments.known} passed and can leave the list")
+        print(f"{statuses.count('XPASS')} runs listed in {' and '.join(known_lists)} passed and can leave the list")
     print(f"{passed} passed, {failed} failed")
     return 1 if statuses.count("FAIL") or not statuses else 0
 
