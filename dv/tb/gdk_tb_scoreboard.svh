@@ -328,8 +328,10 @@ class gdk_tb_scoreboard;
     end
 
     matched++;
-    gdk_tb_cover::hit($sformatf("module_%0d_%s", slot.module_index,
-                                seen.truncated ? "truncated" : "full"));
+    // Verilator widens a choice between two string literals to the longer one and prints the
+    // padding as spaces, so each name is written out.
+    if (seen.truncated) gdk_tb_cover::hit($sformatf("module_%0d_truncated", slot.module_index));
+    else gdk_tb_cover::hit($sformatf("module_%0d_full", slot.module_index));
     if (seen.error && slot.error_owed) gdk_tb_cover::hit("error_flag_after_drop");
     if (slot.at_edge) begin
       edge_hits[slot.module_index]++;
