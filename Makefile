@@ -12,6 +12,7 @@ TIMEOUT        ?= 300
 TARGET_TIMEOUT ?= 900
 MUTANT_TIMEOUT ?= 240
 MUTANT_TABLE   ?= dv/mutants/table.tsv
+COVERAGE_TIMEOUT ?= 900
 EQY_TIMEOUT    ?= 1800
 SYNTH_THREADS  ?= $(NPROC)
 PYTHON         ?= python3
@@ -28,7 +29,7 @@ SLANG_WAIVERS := $(wildcard rtl/lint/slang.f)
 export SIM_RUN SIM_RANDOM_INIT SIM_ERROR_REGEX SIM_BUILD_ERROR_REGEX
 
 .PHONY: all lint elab test test-unit test-top targets synth synth-unit check-tools versions clean
-.PHONY: mutants mutants-all mutants-eqy
+.PHONY: mutants mutants-all mutants-eqy coverage check-coverage-tools
 .PHONY: $(addprefix synth-,$(BUILDS))
 .PHONY: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
@@ -88,6 +89,47 @@ mutants-eqy:
 	$(PYTHON) dv/mutants/run.py --all --prove --jobs $(JOBS) --timeout $(EQY_TIMEOUT) --table $(MUTANT_TABLE) \
 	  --out $(OUT)/mutants
 
+# COVERAGE
+# Verilator runs every test of make test once more, because the simulator counts no line or branch coverage.
+# The runner builds each file list once into {cache} and gives every run its own data file. A build is one
+# job of the runner's pool, so it compiles with one job.
+COVERAGE_OUT        := $(OUT)/coverage
+COVERAGE_CONTROL    := dv/coverage/verilator.vlt
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+COVERAGE_KNOWN      := dv/coverage/known_failures.txt
+COVERAGE_POINTS     := dv/coverage/cover_points.txt
+COVERAGE_LINE_MIN   := 90
+COVERAGE_BRANCH_MIN := 90
+
+COV_BUILD       := verilator --binary --timing --assert --coverage-line --x-initial unique -Wno-fatal \
+                   -j 1 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" --top-module {top} --Mdir {cache} -o sim \
+                   $(COVERAGE_CONTROL) -f {filelist}
+COV_RUN         := {cache}/sim +verilator+seed+{seed} +verilator+coverage+file+{run}.dat
+COV_RANDOM_INIT := +verilator+rand+reset+2
+COV_ERROR_REGEX := %(Error|Fatal)
+COV_RESULT      := {run}.dat
+export COV_BUILD COV_RUN COV_RANDOM_INIT COV_ERROR_REGEX COV_RESULT
+
+# The report is written even when a run fails, and the target then fails after it.
+coverage: check-coverage-tools
+	@rm -rf $(COVERAGE_OUT)
+	@status=0; $(PYTHON) dv/run_tests.py --simulator COV --jobs $(JOBS) --timeout $(COVERAGE_TIMEOUT) \
+	  --build $(COVERAGE_OUT) --known dv/known_failures.txt --known $(COVERAGE_KNOWN) $(T) || status=$$?; \
+	shopt -s nullglob; data=($(COVERAGE_OUT)/*/*.dat); \
+	if [ $${#data[@]} -eq 0 ]; then echo "coverage: no coverage data in $(COVERAGE_OUT)" >&2; exit 1; fi; \
+	verilator_coverage --write $(COVERAGE_OUT)/merged.dat --write-info $(COVERAGE_OUT)/merged.info "$${data[@]}"; \
+	$(PYTHON) dv/coverage/report.py --info $(COVERAGE_OUT)/merged.info --runs $(COVERAGE_OUT) \
+	  --exclusions $(COVERAGE_EXCLUSIONS) --points $(COVERAGE_POINTS) --readme README.rst \
+	  --filelist rtl/$(TOP)_default.f --line-limit $(COVERAGE_LINE_MIN) --branch-limit $(COVERAGE_BRANCH_MIN) \
+	  --output $(COVERAGE_OUT)/report.txt || status=1; \
+	if [ $$status -ne 0 ]; then echo "coverage: failed, see the runs above and $(COVERAGE_OUT)/report.txt" >&2; fi; \
+	exit $$status
+
+check-coverage-tools:
+	@for command in verilator verilator_coverage $(PYTHON); do \
+	  command -v $$command > /dev/null || { echo "$$command is not installed" >&2; exit 1; }; \
+	done
+
 # SYNTHESIS
 # make synth is the default build, make synth-minimal the build without the optional modes.
 synth: synth-default
@@ -113,7 +155,7 @@ synth-unit: $(SDC)
 
 # HOUSEKEEPING
 check-tools:
-	@for command in $(firstword $(SIM)) $(firstword $(ELAB_LINT)) verilator slang $(PYTHON); do \
+	@for command in $(firstword $(SIM)) $(firstword $(ELAB_LINT)) verilator verilator_coverage slang $(PYTHON); do \
 	  command -v $$command > /dev/null || { echo "$$command is not installed" >&2; exit 1; }; \
 	done
 
