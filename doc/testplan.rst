@@ -380,9 +380,64 @@ survived   0
 no-build   0
 =========  =====  ==========================================================================
 
+Coverage
+--------
+
+The simulator counts no line or branch coverage, so ``make coverage`` runs every line of every ``tests.txt`` under ``dv/`` a second time in Verilator 5.052, with the same file lists, seeds and plusargs and with assertions on. ``dv/run_tests.py --simulator COV`` reads the Verilator commands from the ``COV_*`` variables of the Makefile, so the lists, the pass line and the known failures are handled as in ``make test``. Each file list is built once under ``build/coverage/<dir>/cache/``, as one job of the pool, and every run of that list reuses the image and writes its own data file next to its log. The runs marked ``random-init`` start from random state (``--x-initial unique`` in the build, ``+verilator+rand+reset+2`` in the run). Verilator takes ``+verilator+seed+<seed>`` as the seed of ``$urandom``, so a run draws other numbers than in the simulator, but always the same ones.
+
+Only the RTL is instrumented (``--coverage-line``). Verilator counts every statement block as a line point and both sides of every ``if``, ``else`` and ``?:`` as branch points. ``verilator_coverage`` merges the data of all runs into ``build/coverage/merged.dat`` and writes it as lcov data, and ``dv/coverage/report.py`` counts the line (``DA``) and branch (``BRDA``) records of the files under ``rtl/``, per file and in total. A point counts once per source line, whichever instance or build reached it. The table goes to ``build/coverage/report.txt`` and to the screen.
+
+The target fails on any of these:
+
+- line or branch coverage of ``rtl/`` below 90 %,
+- a missing ``verilator`` or ``verilator_coverage``, a failed build, a failed or crashed run, or a run without its data file,
+- a record of the lcov data, a ``COVER`` line or an exclusion that the script cannot parse,
+- a cover point of ``dv/coverage/cover_points.txt`` that no run hits.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is a line of ``dv/coverage/exclusions.txt``: an RTL file, a line range and the reason. The report script drops the line and branch records in that range before it counts, lists every exclusion with the points it took, and fails on an exclusion that takes no point, so one whose lines have moved is found. The ranges follow their text when the RTL moves, as the rows of the mutation table do. An exclusion never covers logic that a shipped build contains and no test reaches, which gets a test instead. Generate branches that a build does not elaborate carry no points in it, so they need no exclusion. The testbench is not instrumented at all (``dv/coverage/verilator.vlt``).
+
+The exclusions are of four kinds:
+
+- functions that only fill a localparam table, which Verilator evaluates while it builds,
+- code that only an assertion reads, and a property declaration that Verilator counts as a line,
+- two branches of the I2C target that no bus sequence can reach, each with its reason,
+- the function ``decision()`` of the allocator, because Verilator 5.052 counts no hit in an ``if`` branch that returns from a function (a four-line case shows the same), although every full and truncated grant of the tests comes from it.
+
+Runs that pass in the simulator and fail only in Verilator are listed in ``dv/coverage/known_failures.txt``, one name and reason a line in the form of ``dv/known_failures.txt``, so the report still covers the rest. The list is empty.
+
+Cover points
+~~~~~~~~~~~~
+
+``dv/coverage/cover_points.txt`` lists every point of `Cover points`_ by name, with the patterns written out (96 names). The report adds up the ``COVER`` lines of all coverage runs point by point and prints the totals. A point that no run hits fails the target, unless it is named in a line of the known issues in the README, which then gives its reason. A name that a run prints and the list lacks is printed as well, and does not fail the target.
+
+Results
+~~~~~~~
+
+Every Verilator run passed, and no run is listed as a known failure.
+
+=========================================  =============================  ================  ==================
+Figure                                     Measured                       Target            Make target
+=========================================  =============================  ================  ==================
+Runs in Verilator                          199 passed, 0 failed           every run passes  ``make coverage``
+Line coverage of ``rtl/``                  1655 of 1655 (100.0 %), 1666   at least 90 %     ``make coverage``
+                                           of 1739 (95.8 %) without the
+                                           exclusions
+Branch coverage of ``rtl/``                1951 of 1951 (100.0 %), 1962   at least 90 %     ``make coverage``
+                                           of 2042 (96.1 %) without the
+                                           exclusions
+Cover points hit                           96 of 96, the rarest           every point       ``make coverage``
+                                           ``command_2`` once
+=========================================  =============================  ================  ==================
+
+``make coverage JOBS=3`` took 59 minutes and 145 CPU minutes on a machine that other work loaded to 20 to 35 processes, and about 25 of the 59 minutes went into the 17 builds. A chip-level build takes 5 to 9 minutes with one job, and so do the unit builds of the register file, best choice and super trigger cell, whose testbench and unit compile into one large function. A top-level run takes 25 to 90 seconds in Verilator, and a register test about 4 minutes, two to three times as long as in the simulator.
+
 Known gaps
 ----------
 
-- Line and branch coverage is not measured yet, and the cover points above are printed by each run but not yet summed over the suite by a make target.
+- ``make coverage`` has been timed at 3 jobs on a loaded machine only. It used 145 CPU minutes there, so it will not fit in 15 minutes at 8 jobs unless the builds and the register tests get faster.
+- The coverage runs draw their random numbers in Verilator, so from the same seeds they take other stimulus than the runs of ``make test``, and no coverage is counted on the simulator's runs.
 - The formal proofs on the allocator and buffer in the proof build are not written yet.
 - The netlist checks run on the synthesized register file. The routed netlist and the top-level netlist test are not run, because layout is not run yet.
