@@ -328,8 +328,8 @@ class gdk_tb_scoreboard;
     end
 
     matched++;
-    // Verilator widens a choice between two string literals to the longer one and prints the
-    // padding as spaces, so each name is written out.
+    // Each name is written out, because a choice between two string literals is as wide as the
+    // longer one and Verilator prints the padding as spaces.
     if (seen.truncated) gdk_tb_cover::hit($sformatf("module_%0d_truncated", slot.module_index));
     else gdk_tb_cover::hit($sformatf("module_%0d_full", slot.module_index));
     if (seen.error && slot.error_owed) gdk_tb_cover::hit("error_flag_after_drop");
