@@ -397,7 +397,7 @@ The target fails on any of these:
 Exclusions
 ~~~~~~~~~~
 
-Every exclusion is a line of ``dv/coverage/exclusions.txt``: an RTL file, a line range and the reason. The report script drops the line and branch records in that range before it counts, lists every exclusion with the points it took, and fails on an exclusion that takes no point, so one whose lines have moved is found. The ranges follow their text when the RTL moves, as the rows of the mutation table do. An exclusion never covers logic that a shipped build contains and no test reaches, which gets a test instead. Generate branches that a build does not elaborate carry no points in it, so they need no exclusion. The testbench is not instrumented at all (``dv/coverage/verilator.vlt``).
+Every exclusion is a line of ``dv/coverage/exclusions.txt``: an RTL file, a line range, a word of the first line of that range and the reason. The report script drops the line and branch records in the range before it counts and lists every exclusion with the points it took. It fails when the first line no longer holds the word or the range takes no point, so an exclusion whose lines have moved is found. The ranges follow their text when the RTL moves, as the rows of the mutation table do. An exclusion never covers logic that a shipped build contains and no test reaches, which gets a test instead. Generate branches that a build does not elaborate carry no points in it, so they need no exclusion. The testbench is not instrumented at all (``dv/coverage/verilator.vlt``).
 
 The exclusions are of four kinds:
 

@@ -7,7 +7,7 @@ from pathlib import Path
 DA = re.compile(r"^(\d+),(\d+)(,\S+)?$")
 BRDA = re.compile(r"^(\d+),(\d+),([^,]+),(\d+|-)$")
 COVER = re.compile(r"^COVER (\S+) (\d+)$")
-EXCLUSION = re.compile(r"^(rtl/\S+\.sv)\s+(\d+)(?:-(\d+))?\s+(\S.*)$")
+EXCLUSION = re.compile(r"^(rtl/\S+\.sv)\s+(\d+)(?:-(\d+))?\s+(\S+)\s+(\S.*)$")
 
 
 def fail(message):
@@ -52,8 +52,8 @@ def read_info(path, root):
 
 
 # EXCLUSIONS
-def read_exclusions(path):
-    """One exclusion a line: an RTL file, a line range and the reason."""
+def read_exclusions(path, root):
+    """One exclusion a line: an RTL file, a line range, a word of its first line and the reason."""
     exclusions = []
     for number, raw in enumerate(path.read_text().splitlines(), start=1):
         line = raw.strip()
@@ -62,11 +62,16 @@ def read_exclusions(path):
         match = EXCLUSION.match(line)
         if not match:
             fail(f"{path}:{number}: cannot parse {line}")
-        first = int(match.group(2))
-        last = int(match.group(3) or first)
-        if last < first:
-            fail(f"{path}:{number}: the range ends before it starts")
-        exclusions.append((match.group(1), first, last, match.group(4)))
+        name, first, last, anchor, reason = match.groups()
+        first = int(first)
+        last = int(last or first)
+        source = root / name
+        if last < first or not source.is_file():
+            fail(f"{path}:{number}: no lines {first}-{last} in {name}")
+        text = source.read_text().splitlines()
+        if last > len(text) or anchor not in text[first - 1]:
+            fail(f"{path}:{number}: line {first} of {name} no longer holds {anchor}, so the exclusion has moved")
+        exclusions.append((name, first, last, reason))
     return exclusions
 
 
@@ -164,7 +169,7 @@ def main():
             fail(f"no {path}")
 
     files = read_info(root / arguments.info, root)
-    exclusions = read_exclusions(root / arguments.exclusions)
+    exclusions = read_exclusions(root / arguments.exclusions, root)
     expected = read_points(root / arguments.points)
     runs = root / arguments.runs
     logs = sorted(path for path in runs.glob("*/*.log"))
