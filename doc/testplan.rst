@@ -432,12 +432,12 @@ Cover points hit                           96 of 96, the rarest           every 
                                            ``command_2`` once
 =========================================  =============================  ================  ==================
 
-``make coverage JOBS=3`` took 59 minutes and 145 CPU minutes on a machine that other work loaded to 20 to 35 processes, and about 25 of the 59 minutes went into the 17 builds. A chip-level build takes 5 to 9 minutes with one job, and so do the unit builds of the register file, best choice and super trigger cell, whose testbench and unit compile into one large function. A top-level run takes 25 to 90 seconds in Verilator, and a register test about 4 minutes, two to three times as long as in the simulator.
+``make coverage JOBS=3`` took 55 minutes and 149 CPU minutes on a machine that other work loaded to 15 to 35 processes, and about 25 of the 55 minutes went into the 17 builds. A chip-level build takes 5 to 9 minutes with one job, and so do the unit builds of the register file, best choice and super trigger cell, whose testbench and unit compile into one large function. A top-level run takes 25 to 90 seconds in Verilator, and a register test about 4 minutes, two to three times as long as in the simulator.
 
 Known gaps
 ----------
 
-- ``make coverage`` has been timed at 3 jobs on a loaded machine only. It used 145 CPU minutes there, so it will not fit in 15 minutes at 8 jobs unless the builds and the register tests get faster.
+- ``make coverage`` has been timed at 3 jobs on a loaded machine only. It used 149 CPU minutes there, so it will not fit in 15 minutes at 8 jobs unless the builds and the register tests get faster.
 - The coverage runs draw their random numbers in Verilator, so from the same seeds they take other stimulus than the runs of ``make test``, and no coverage is counted on the simulator's runs.
 - The formal proofs on the allocator and buffer in the proof build are not written yet.
 - The netlist checks run on the synthesized register file. The routed netlist and the top-level netlist test are not run, because layout is not run yet.
