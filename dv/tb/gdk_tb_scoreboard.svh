@@ -351,8 +351,10 @@ class gdk_tb_scoreboard;
     end
 
     matched++;
-    gdk_tb_cover::hit($sformatf("module_%0d_%s", slot.module_index,
-                                seen.truncated ? "truncated" : "full"));
+    // Each name is written out, because a choice between two string literals is as wide as the
+    // longer one and Verilator prints the padding as spaces.
+    if (seen.truncated) gdk_tb_cover::hit($sformatf("module_%0d_truncated", slot.module_index));
+    else gdk_tb_cover::hit($sformatf("module_%0d_full", slot.module_index));
     if (seen.error && slot.error_owed) gdk_tb_cover::hit("error_flag_after_drop");
     if (slot.at_edge) begin
       edge_hits[slot.module_index]++;
