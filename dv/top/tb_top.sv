@@ -37,6 +37,8 @@ module tb_top;
   );
 
   // BUFFER PATH INVARIANTS
+  // The checker reads signals between the units, which a netlist does not keep.
+`ifndef GDK_NETLIST
   logic            watch_request;
   logic            watch_slot;
   logic [LenW-1:0] watch_index;
@@ -69,6 +71,7 @@ module tb_top;
       .watch_slot   (watch_slot),
       .watch_index  (watch_index)
   );
+`endif
 
   // WATCHDOG
   longint unsigned cycle_count = 0;
