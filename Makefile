@@ -95,7 +95,7 @@ mutants-eqy:
 # bounded proof to its stated depth or, for the cover task, every cover statement reached. A task
 # named in FORMAL_KNOWN with its reason is reported as known and does not fail the target.
 FORMAL_DIR   := dv/formal
-FORMAL_TASKS := safety safety_bounded nodrop order progress cover
+FORMAL_TASKS := safety safety_bounded nodrop order progress cover safety_pdr safety_pdr_plain order_pdr progress_pdr nodrop_pdr
 FORMAL_KNOWN := $(FORMAL_DIR)/known.txt
 
 formal: formal-proofs mutants-eqy

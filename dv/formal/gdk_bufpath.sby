@@ -5,6 +5,11 @@ nodrop bounded long
 order bounded short
 progress bounded middle
 cover
+safety_pdr pdr
+safety_pdr_plain pdr
+order_pdr pdr
+progress_pdr pdr
+nodrop_pdr pdr
 
 [options]
 proof: mode prove
@@ -18,11 +23,14 @@ cover: depth 24
 proof: timeout 600
 bounded: timeout 1200
 cover: timeout 1200
+pdr: mode prove
+pdr: timeout 600
 
 [engines]
 proof: smtbmc yices
 bounded: abc bmc3
 cover: smtbmc yices
+pdr: abc pdr
 
 [script]
 safety: read_slang -D FORMAL -G PROVE=7'b0001111 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
@@ -31,6 +39,11 @@ nodrop: read_slang -D FORMAL -D VALID_CONFIG -G PROVE=7'b1000000 -G STRENGTHEN=0
 order: read_slang -D FORMAL -G PROVE=7'b0010000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
 progress: read_slang -D FORMAL -G PROVE=7'b0100000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
 cover: read_slang -D FORMAL -G PROVE=7'b0000000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+safety_pdr: read_slang -D FORMAL -G PROVE=7'b0001111 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+safety_pdr_plain: read_slang -D FORMAL -G PROVE=7'b0001111 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+order_pdr: read_slang -D FORMAL -G PROVE=7'b0010000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+progress_pdr: read_slang -D FORMAL -G PROVE=7'b0100000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+nodrop_pdr: read_slang -D FORMAL -D VALID_CONFIG -G PROVE=7'b1000000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
 prep -top gdk_bufpath_formal
 
 [files]
