@@ -463,17 +463,24 @@ Property                                           Task                  Result 
 4. Isolation: a module with ``o[m] + w <= R[m]``   ``safety_bounded``    bounded, 12 cycles  bmc3
    is written in full while ``sum(R[m]) <= T``
 1 to 4, unbounded                                  ``safety``            undecided, known    smtbmc
+1 to 4, unbounded                                  ``safety_pdr``        not closed, 600 s   pdr
+1 to 4, unbounded, without the invariants          ``safety_pdr_plain``  not closed, 600 s   pdr
 5. Order and integrity of the watched word         ``order``             bounded, 11 cycles  bmc3
 6. Progress: a written word leaves by the          ``progress``          bounded, 12 cycles  bmc3
    ``K``-th row counted from its visibility row
 7. No drop under a valid configuration             ``nodrop``            bounded, 14 cycles  bmc3
+5, unbounded                                       ``order_pdr``         not closed, 600 s   pdr
+6, unbounded                                       ``progress_pdr``      not closed, 600 s   pdr
+7, unbounded                                       ``nodrop_pdr``        not closed, 600 s   pdr
 =================================================  ====================  ==================  ========
 
 A bounded result holds for every trace of that many cycles from reset, with the phase, settings and traffic free, so it covers a few crossings. The cover task shows that the decided words reach ``T`` within that depth. The bounded tasks are ``safety_bounded``, ``order``, ``progress`` and ``nodrop``, run by ABC's ``bmc3``. The depths are those that finish within a few minutes each on a loaded machine. Order at 11 cycles sees the first words leave but no status row after reset other than row 0.
 
 Task ``safety`` tries to prove properties 1 to 4 unbounded by k-induction at depth 3 (smtbmc with yices). The harness adds strengthening invariants for it: the request pipeline and the packer, the active limits against the settings, the formatter rows against the checker's own row count, the buffer pointers and stored count, the module tags and the packet chain of the buffered words from the head (every start followed by exactly its length), the registered read response against the words at the head, the pool use ``U <= max(0, P)``, the words in flight within ``T`` and within ``R[m] + C[m]``, and nothing held by a disabled module. The base case passes. The induction step had not finished after 25 minutes with yices or 20 minutes with boolector, so the task is listed in ``dv/formal/known.txt`` and reported as known. No counterexample was found by any task. The no-drop property also needs the history of the headroom argument (the words that still count after a module's last full packet), which no invariant captures yet, so its induction was not tried beyond a first step that failed on a state no trace reaches.
 
-With ``JOBS=2`` the proof tasks took 10 minutes, because ``safety`` runs to its limit of 600 seconds. The bounded tasks took 36 to 106 seconds each. ``make mutants-eqy`` took 33 minutes with one job on a loaded machine, so ``make formal`` runs well past the ten minutes it aims at.
+The tasks ending in ``_pdr`` try the same properties unbounded with ABC's property-directed reachability (``abc pdr`` in prove mode), each with a limit of 600 seconds. Task ``safety_pdr`` keeps the strengthening invariants as assertions, so PDR has to prove them too, and ``safety_pdr_plain`` leaves them out. The other three follow no invariants, as their bounded tasks do. Every one of the five tasks reached its limit without a result (601 to 602 seconds each, run three at a time on the same machine), and none found a counterexample. ABC works on every assertion separately, and its log shows some of them closing before the limit (11 of 34 in ``safety_pdr``, 7 of 19 in ``safety_pdr_plain``, 3 of 5 in ``progress_pdr``, 3 of 7 in ``order_pdr`` and 3 of 6 in ``nodrop_pdr``). Those are the buffer's own assertions, four of the invariants (the request pipeline, the stage, the counts and the pending words), the drain reports of property 3 and the exact occupancy of module index 2. The limits, the caps, the exact occupancy of modules 0 and 1, isolation, order, progress and no-drop stayed open. SymbiYosys gives no result for a task that times out, so we count none of them as proved. The tasks that did not close are listed in ``dv/formal/known.txt`` and reported as known.
+
+We have not timed the whole set in one run. With ``JOBS=8`` the six unbounded tasks run side by side to their limit of 600 seconds while the bounded tasks share the remaining two jobs, so the proof tasks should take a little over 10 minutes. With ``JOBS=2`` the unbounded tasks alone need three rounds of 600 seconds. The bounded tasks took 36 to 106 seconds each. ``make mutants-eqy`` took 33 minutes with one job on a loaded machine, so ``make formal`` runs well past the ten minutes it aims at.
 
 The cover statements show that each antecedent is reached. Task ``cover`` runs them from reset to a depth of 24 cycles with any settings.
 
@@ -586,7 +593,7 @@ Known gaps
 ----------
 
 - Line and branch coverage is not measured yet, and the cover points above are printed by each run but not yet summed over the suite by a make target.
-- Every formal property is proved only to a bound of 11 to 14 cycles from reset, and the k-induction of properties 1 to 4 has not closed within its time limit (see `Formal proofs`_).
+- Every formal property is proved only to a bound of 11 to 14 cycles from reset. Neither the k-induction of properties 1 to 4 nor PDR on any property has closed within its time limit (see `Formal proofs`_).
 - The runs of ``repeater_link``, ``counter_pair`` and ``relock_exact`` fail and are listed in ``dv/known_failures.txt``. After a link reset that changes ``D``, the packets of the first crossing aligned after it carry the crossing id of the old ``D``. Of two close counter resets the design follows the second, and after a loss of lock the lanes return two crossings before the rules of the specification give.
 - The register file, the aligner and the buffer are laid out at reduced sizes (see Gandaki-CONC layout), so their routed netlists are proved and tested at those sizes only. The routed chip is proved only unit by unit, and no make target proves the synthesized chip as a whole.
 - The top-level netlist test is one run of one test. It runs without timing (``-nospecify``) and without forced upsets, and only on the default build.
