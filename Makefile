@@ -30,7 +30,7 @@ export SIM_RUN SIM_RANDOM_INIT SIM_ERROR_REGEX SIM_BUILD_ERROR_REGEX
 
 .PHONY: all lint elab test test-unit test-top targets synth synth-unit pnr check-tools versions clean
 .PHONY: mutants mutants-all mutants-eqy coverage check-coverage-tools
-.PHONY: formal formal-proofs formal-check-tools
+.PHONY: formal formal-proofs formal-pdr formal-check-tools
 .PHONY: $(addprefix synth-,$(BUILDS))
 .PHONY: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
@@ -95,11 +95,17 @@ mutants-eqy:
 # followed by the equivalence proofs of the mutation rows. A task passes only on a full proof, a
 # bounded proof to its stated depth or, for the cover task, every cover statement reached. A task
 # named in FORMAL_KNOWN with its reason is reported as known and does not fail the target.
-FORMAL_DIR   := dv/formal
-FORMAL_TASKS := safety safety_bounded nodrop order progress cover safety_pdr safety_pdr_plain order_pdr progress_pdr nodrop_pdr
-FORMAL_KNOWN := $(FORMAL_DIR)/known.txt
+# make formal-pdr runs the PDR tasks, which stay outside CI because each runs to its limit of 600 seconds.
+FORMAL_DIR       := dv/formal
+FORMAL_TASKS     := safety safety_bounded nodrop order progress cover
+FORMAL_PDR_TASKS := safety_pdr safety_pdr_plain order_pdr progress_pdr nodrop_pdr
+FORMAL_KNOWN     := $(FORMAL_DIR)/known.txt
+FORMAL_OUT       := $(OUT)/formal
 
 formal: formal-proofs mutants-eqy
+
+formal-pdr:
+	@$(MAKE) --no-print-directory formal-proofs FORMAL_TASKS="$(FORMAL_PDR_TASKS)" FORMAL_OUT=$(OUT)/formal-pdr
 
 formal-check-tools:
 	@for command in sby yosys yosys-abc yosys-smtbmc yices-smt2 eqy; do \
@@ -107,16 +113,16 @@ formal-check-tools:
 	done
 
 formal-proofs: formal-check-tools
-	@rm -rf $(OUT)/formal
-	@mkdir -p $(OUT)/formal
+	@rm -rf $(FORMAL_OUT)
+	@mkdir -p $(FORMAL_OUT)
 	@printf '%s\n' $(FORMAL_TASKS) | xargs -P $(JOBS) -I{} sh -c \
-	  'cd $(FORMAL_DIR) && sby -f -d $(abspath $(OUT))/formal/{} gdk_bufpath.sby {} > $(abspath $(OUT))/formal/{}.log 2>&1' \
+	  'cd $(FORMAL_DIR) && sby -f -d $(abspath $(FORMAL_OUT))/{} gdk_bufpath.sby {} > $(abspath $(FORMAL_OUT))/{}.log 2>&1' \
 	  || true
 	@failed=0; for task in $(FORMAL_TASKS); do \
-	  result=$$(grep -ho 'DONE ([A-Z]*, rc=[0-9]*)' $(OUT)/formal/$$task.log 2> /dev/null | tail -1 || true); \
+	  result=$$(grep -ho 'DONE ([A-Z]*, rc=[0-9]*)' $(FORMAL_OUT)/$$task.log 2> /dev/null | tail -1 || true); \
 	  if [ "$$result" = "DONE (PASS, rc=0)" ]; then echo "$$task: pass"; \
 	  elif grep -q "^$$task " $(FORMAL_KNOWN); then echo "$$task: known, $${result:-no result}"; \
-	  else echo "$$task: failed, $${result:-no result}, log in $(OUT)/formal/$$task.log"; failed=1; fi; \
+	  else echo "$$task: failed, $${result:-no result}, log in $(FORMAL_OUT)/$$task.log"; failed=1; fi; \
 	done; exit $$failed
 
 # COVERAGE

@@ -328,18 +328,18 @@ Netlist tests
 
 The netlist tests run outside CI, on netlists that synthesis and layout leave under ``build/``. Each one fails when its netlist is missing. They run in the simulator with the PDK cell models and ``-nospecify``, in four states and from x, or in Yosys and the equivalence checker.
 
-=======================  ==========================================  ====================================================
-Target                   Netlist                                     Check
-=======================  ==========================================  ====================================================
-``tmr-check``            register file synthesized alone             three distinct flops for every triplicated bit
-``tmr-check-routed``     routed register file                        the same
-``tmr-gate``             register file synthesized alone             forced upsets are outvoted, repaired and counted
-``tmr-gate-routed``      routed register file                        the same, one flop per target
-``gate-top``             default build, ``make synth``               one top-level run checked by the reference model
-``gate-xstart``          default build, ``make synth``               known outputs after a reset from x
-``pnr-equivalence``          routed netlist of every laid-out unit       equivalence with the unit's RTL
-``pnr-equivalence-synth``    synthesized netlist of every laid-out unit  the same
-=======================  ==========================================  ====================================================
+=========================  ==========================================  ====================================================
+Target                     Netlist                                     Check
+=========================  ==========================================  ====================================================
+``tmr-check``              register file synthesized alone             three distinct flops for every triplicated bit
+``tmr-check-routed``       routed register file                        the same
+``tmr-gate``               register file synthesized alone             forced upsets are outvoted, repaired and counted
+``tmr-gate-routed``        routed register file                        the same, one flop per target
+``gate-top``               default build, ``make synth``               one top-level run checked by the reference model
+``gate-xstart``            default build, ``make synth``               known outputs after a reset from x
+``pnr-equivalence``        routed netlist of every laid-out unit       equivalence with the unit's RTL
+``pnr-equivalence-synth``  synthesized netlist of every laid-out unit  the same
+=========================  ==========================================  ====================================================
 
 The routed register file is ``build/pnr/regfile/final.v`` (``TMR_ROUTED``), and ``GATE_NETLIST`` names another netlist for ``gate-top`` and ``gate-xstart``.
 
@@ -390,7 +390,7 @@ Check                Fault in the copy                                          
 ``tmr-gate-routed``  one upset flop no longer refreshed (its ``D`` tied to its ``Q``)  fails 9 of 199 checks
 ``gate-top``         bit 5 of ``out_word`` inverted                                    fails in row 0
 ``gate-xstart``      the ``out_strobe`` flop without reset, holding its value          fails in the first reset cycle
-``pnr-equivalence``      one NAND2 of the timing unit replaced by a NOR2                   not equivalent (exit 1)
+``pnr-equivalence``  one NAND2 of the timing unit replaced by a NOR2                   not equivalent (exit 1)
 ===================  ================================================================  ==============================
 
 Results
@@ -398,18 +398,18 @@ Results
 
 Each figure below was taken with the make target named in it, on the shared machine with other jobs running, so the run times are rough. The routed register file and every unit were checked on the outputs of one layout run of every unit.
 
-=====================  ======================================================  ==========
-Target                 Result                                                  Run time
-=====================  ======================================================  ==========
-``tmr-check``          5197 of 5197 bits held by three distinct flops          34 s
-``tmr-check-routed``   1933 of 1933 bits held by three distinct flops          11 s
-``tmr-gate``           passed, 199 checks over 24 upsets                       24 s
-``tmr-gate-routed``    passed, 199 checks over 24 upsets                       2 s
-``gate-top``           passed, 42,281 checks                                   2 min 44 s
-``gate-xstart``        passed, 171 checks                                      15 s
+=========================  ======================================================  ==========
+Target                     Result                                                  Run time
+=========================  ======================================================  ==========
+``tmr-check``              5197 of 5197 bits held by three distinct flops          34 s
+``tmr-check-routed``       1933 of 1933 bits held by three distinct flops          11 s
+``tmr-gate``               passed, 199 checks over 24 upsets                       24 s
+``tmr-gate-routed``        passed, 199 checks over 24 upsets                       2 s
+``gate-top``               passed, 42,281 checks                                   2 min 44 s
+``gate-xstart``            passed, 171 checks                                      15 s
 ``pnr-equivalence``        13 of 13 routed units equivalent                        5 min 29 s
 ``pnr-equivalence-synth``  13 of 13 synthesized units equivalent                   4 min 36 s
-=====================  ======================================================  ==========
+=========================  ======================================================  ==========
 
 ==================  ========  ======  ===========  ============
 Unit                Laid out  Routed  Synthesized  x of the RTL
@@ -488,7 +488,7 @@ Task ``safety`` tries to prove properties 1 to 4 unbounded by k-induction at dep
 
 The tasks ending in ``_pdr`` try the same properties unbounded with ABC's property-directed reachability (``abc pdr`` in prove mode), each with a limit of 600 seconds. Task ``safety_pdr`` keeps the strengthening invariants as assertions, so PDR has to prove them too, and ``safety_pdr_plain`` leaves them out. The other three follow no invariants, as their bounded tasks do. Every one of the five tasks reached its limit without a result (601 to 602 seconds each, run three at a time on the same machine), and none found a counterexample. ABC works on every assertion separately, and its log shows some of them closing before the limit (11 of 34 in ``safety_pdr``, 7 of 19 in ``safety_pdr_plain``, 3 of 5 in ``progress_pdr``, 3 of 7 in ``order_pdr`` and 3 of 6 in ``nodrop_pdr``). Those are the buffer's own assertions, four of the invariants (the request pipeline, the stage, the counts and the pending words), the drain reports of property 3 and the exact occupancy of module index 2. The limits, the caps, the exact occupancy of modules 0 and 1, isolation, order, progress and no-drop stayed open. SymbiYosys gives no result for a task that times out, so we count none of them as proved. The tasks that did not close are listed in ``dv/formal/known.txt`` and reported as known.
 
-We have not timed the whole set in one run. With ``JOBS=8`` the six unbounded tasks run side by side to their limit of 600 seconds while the bounded tasks share the remaining two jobs, so the proof tasks should take a little over 10 minutes. With ``JOBS=2`` the unbounded tasks alone need three rounds of 600 seconds. The bounded tasks took 36 to 106 seconds each. ``make mutants-eqy`` took 33 minutes with one job on a loaded machine, so ``make formal`` runs well past the ten minutes it aims at.
+The PDR tasks run in ``make formal-pdr``, which CI does not run, because each of them runs to its limit of 600 seconds. ``make formal`` runs the other tasks, of which only ``safety`` runs to its limit. The bounded tasks took 36 to 106 seconds each. ``make mutants-eqy`` took 33 minutes with one job on a loaded machine, so ``make formal`` runs well past the ten minutes it aims at.
 
 The cover statements show that each antecedent is reached. Task ``cover`` runs them from reset to a depth of 24 cycles with any settings.
 
@@ -625,7 +625,7 @@ The exclusions are of four kinds:
 
 Runs that pass in the simulator and fail only in Verilator are listed in ``dv/coverage/known_failures.txt``, one name and reason a line in the form of ``dv/known_failures.txt``, so the report still covers the rest. The list is empty.
 
-Cover points
+Cover point totals
 ~~~~~~~~~~~~
 
 ``dv/coverage/cover_points.txt`` lists every point of `Cover points`_ by name, with the patterns written out (96 names). The report adds up the ``COVER`` lines of all coverage runs point by point and prints the totals. A point that no run hits fails the target, unless it is named in a line of the known issues in the README, which then gives its reason. A name that a run prints and the list lacks is printed as well, and does not fail the target.
