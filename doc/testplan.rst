@@ -626,7 +626,7 @@ The exclusions are of four kinds:
 Runs that pass in the simulator and fail only in Verilator are listed in ``dv/coverage/known_failures.txt``, one name and reason a line in the form of ``dv/known_failures.txt``, so the report still covers the rest. The list is empty.
 
 Cover point totals
-~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~
 
 ``dv/coverage/cover_points.txt`` lists every point of `Cover points`_ by name, with the patterns written out (96 names). The report adds up the ``COVER`` lines of all coverage runs point by point and prints the totals. A point that no run hits fails the target, unless it is named in a line of the known issues in the README, which then gives its reason. A name that a run prints and the list lacks is printed as well, and does not fail the target.
 
