@@ -19,7 +19,7 @@ Review of the plan
      - Reservations of 128/128/128 leave an empty pool. A module that fills its reservation exactly with a 21-word packet cannot place its next truncated packet, which is dropped. The same happens whenever the pool is below three headrooms or a cap is below one.
      - serious
      - Validity rule ``C[m] >= H`` and ``sum(R) + E * H <= T``, with the configuration error raised otherwise.
-     - ``top/dr1_invalid``, ``top/dr1_valid`` (10,000 crossings in ``make targets``), ``regs/config_error``, ``gdk_regfile/config``, ``gdk_bufpath/invalid``. The proof that no truncated packet is dropped under a valid configuration has not been run, because the formal flow is not built yet.
+     - ``top/dr1_invalid``, ``top/dr1_valid`` (10,000 crossings in ``make targets``), ``regs/config_error``, ``gdk_regfile/config``, ``gdk_bufpath/invalid``. The no-drop property under a valid configuration is proved bounded, to 14 cycles from reset, by task ``nodrop`` of ``make formal``, and its unbounded attempt did not close.
    * - DR-2
      - At one to three output lanes with three modules, the output drains less than one word per module per crossing, the buffer fills with one-word packets and packets are lost.
      - serious
@@ -125,4 +125,4 @@ Found during design
      - The decisions of a crossing see the words drained by the output only five crossings late, because each decision is made before its packet is written. A module without reservation that truncates behind a full buffer keeps adding one word per crossing for that long beyond the drain bound ``K``, so with a cap of exactly ``H = K - 1`` its truncated packets could be dropped under a valid configuration.
      - serious
      - Headroom ``H = K + 4``, the smallest value that the argument in Gandaki-CONC interface, Validity and drops, supports. Up to ``K + 3`` words of a truncating module can still count, since module 2 becomes visible a row late, and the next truncated packet takes one more. The validity rule follows from it. The proof build has 8 output lanes and 8 banks, so both modules fit in 16 words from 5 lanes on. The allocator asserts that a valid setting never drops a packet.
-     - ``gdk_bufpath/behind`` at 4 to 12 lanes in the default build and at 5 to 8 lanes in the proof build. A module at reservation 0 and cap ``H`` runs behind saturated modules for 4,000 crossings without a drop, a saturated packet is truncated in every crossing after the first 66, and one more reserved word or a cap of ``H - 1`` raises the configuration error. At the top level ``top/headroom_behind`` runs the same at every lane count from 4 to 12 with the allocator model checking every decision. Also ``gdk_bufpath/headroom``, ``gdk_bufpath/edge`` and ``gdk_regfile/config``. The formal proof has not been run, because the formal flow is not built yet.
+     - ``gdk_bufpath/behind`` at 4 to 12 lanes in the default build and at 5 to 8 lanes in the proof build. A module at reservation 0 and cap ``H`` runs behind saturated modules for 4,000 crossings without a drop, a saturated packet is truncated in every crossing after the first 66, and one more reserved word or a cap of ``H - 1`` raises the configuration error. At the top level ``top/headroom_behind`` runs the same at every lane count from 4 to 12 with the allocator model checking every decision. Also ``gdk_bufpath/headroom``, ``gdk_bufpath/edge`` and ``gdk_regfile/config``. Task ``nodrop`` of ``make formal`` proves the no-drop property bounded, to 14 cycles from reset.
