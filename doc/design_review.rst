@@ -1,7 +1,9 @@
 Design review
 =============
 
-The plan was reviewed before any design work by reviewers who had no part in it and worked concrete cases through it. A second review of the plan, and the design work itself, found further cases. Each row gives the failing case, its severity, the fix or the reason for none, and the test or make target that covers it. Unit tests are named ``<unit>/<test>`` and run by ``make test``, top-level tests are ``top/<test>`` and ``regs/<test>``, and the long runs in ``dv/top/targets.txt`` are run by ``make targets``.
+The plan was reviewed before any design work by reviewers who had no part in it and worked concrete cases through it. A second review of the plan, and the design work itself, found further cases. Each row gives the failing case, its severity, the fix or the reason for none, and the tests or make targets that exercise it.
+
+Unit tests are named ``<unit>/<test>`` and top-level tests ``top/<test>`` and ``regs/<test>``, all run by ``make test``. The long runs of ``dv/top/targets.txt`` are run by ``make targets``, and the proof tasks of ``dv/formal/gdk_bufpath.sby`` by ``make formal`` and ``make formal-pdr``.
 
 Review of the plan
 ------------------
@@ -14,12 +16,12 @@ Review of the plan
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Tests and runs
    * - DR-1
      - Reservations of 128/128/128 leave an empty pool. A module that fills its reservation exactly with a 21-word packet cannot place its next truncated packet, which is dropped. The same happens whenever the pool is below three headrooms or a cap is below one.
      - serious
      - Validity rule ``C[m] >= H`` and ``sum(R) + E * H <= T``, with the configuration error raised otherwise.
-     - ``top/dr1_invalid``, ``top/dr1_valid`` (10,000 crossings in ``make targets``), ``regs/config_error``, ``gdk_regfile/config``, ``gdk_bufpath/invalid``. The no-drop property under a valid configuration is proved bounded, to 14 cycles from reset, by task ``nodrop`` of ``make formal``, and its unbounded attempt did not close.
+     - ``top/dr1_invalid``, ``top/dr1_valid`` (10,000 crossings in ``make targets``), ``regs/config_error``, ``gdk_regfile/config``, ``gdk_bufpath/invalid``. Task ``nodrop`` of ``make formal`` proves the no-drop property under a valid configuration to 14 cycles from reset. The unbounded attempt (task ``nodrop_pdr`` of ``make formal-pdr``) did not close within 600 seconds.
    * - DR-2
      - At one to three output lanes with three modules, the output drains less than one word per module per crossing, the buffer fills with one-word packets and packets are lost.
      - serious
@@ -69,7 +71,7 @@ Review of the plan
      - The select stage holds a 25-operand sum, the sum code and a popcount in one cycle.
      - minor
      - The sum is carried in carry-save form and resolved in the select cycle, the sum code is formed in the packer's compaction cycles, and the first half's popcount starts a cycle early.
-     - ``make synth``. The layout estimate of the default build meets 80 MHz at the slow corner. The netlist before fan-out repair misses the clock in the best-choice network, and place and route has not been run.
+     - ``make synth``, where the layout estimate of the default build meets 80 MHz at the slow corner. The netlist before fan-out repair misses the clock, worst in the allocator's occupancy update and the timing unit's counters. The selector and the packer, each laid out alone by ``make pnr``, meet the clock at both corners.
 
 Second review of the plan
 -------------------------
@@ -82,7 +84,7 @@ Second review of the plan
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Tests and runs
    * - DR-12
      - A counter reset zeroes the crossings still in flight to the aligner. The expected header jumps to the new count while the delayed words still carry the old one, so every lane mismatches, every cell is forced to zero and the packets carry wrong crossing ids.
      - serious
@@ -120,7 +122,7 @@ Found during design
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Tests and runs
    * - DR-17
      - The decisions of a crossing see the words drained by the output only five crossings late, because each decision is made before its packet is written. A module without reservation that truncates behind a full buffer keeps adding one word per crossing for that long beyond the drain bound ``K``, so with a cap of exactly ``H = K - 1`` its truncated packets could be dropped under a valid configuration.
      - serious
