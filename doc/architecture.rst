@@ -57,7 +57,7 @@ proof      2        12     3            8             8      16     6 words     
 
 Only the allocator and the buffer are elaborated in the proof build, and the buffer path testbench adds the formatter. There ``T`` is 16 at every lane count and ``H`` is 23, 13, 10, 9, 8, 7, 7 and 7 for one to eight lanes.
 
-The requirements fix the proof build at two modules and 16 words, and the formal proofs need a valid configuration with both modules enabled, which takes ``2H <= 16``. The headroom only shrinks with more lanes, and the buffer needs a bank count that divides the depth and is at least the lane count. We therefore gave the proof build 8 output lanes and 8 banks instead of 4 and 4, and changed nothing else.
+The proof build has two modules and 16 words, and the formal proofs need a valid configuration with both modules enabled, which takes ``2H <= 16``. The headroom only shrinks with more lanes, and the buffer needs a bank count that divides the depth and is at least the lane count. We therefore gave the proof build 8 output lanes and 8 banks instead of 4 and 4, and changed nothing else.
 
 - At 5 lanes both modules fit with no reservation and caps of at least 8.
 - At 6 to 8 lanes ``H`` is 7, and 2 words are left for reservations or full packets in the pool.
@@ -193,7 +193,7 @@ Super trigger cell
   Each arriving half is reduced per group of four cells to two pair sums of ``calibrated >> 4`` and the index of the largest cell. The pair sums are added in the next cycle and the sum is coded to 8 bits in the cycle after, so every cycle holds one adder or the coding. From then on only the coded 10 bits per group are delayed. The index is taken from all six compares of the group at once, the masks select each pair sum after its adder, and the reduction takes its half select from a local flop, as best choice does. Modules 0 and 1 are loaded in ``a + 6`` and module 2 a cycle later, so each is held exactly in the cycles the packer reads it.
 
 Repeater
-  The repeater count advances with every ``aligned.valid``. The raw codes are only on the aligned words in ``a`` and ``a + 1`` and are read by the packer up to ``a + 9``, while three more crossings arrive, so four stages of 336 bits per module hold them. A stage loads only for a sending module in repeater mode. The stages take 4032 flops, about half of the unit's area being their load multiplexers.
+  The repeater count advances with every ``aligned.valid``. The raw codes are only on the aligned words in ``a`` and ``a + 1`` and are read by the packer up to ``a + 9``, while three more crossings arrive, so four stages of 336 bits per module hold them. A stage loads only for a sending module in repeater mode. The stages take 4032 flops. In ``make synth-unit`` the flops take about 72 % of the unit's cell area and their load multiplexers most of the rest.
 
 Shared buffer
 -------------
@@ -225,7 +225,7 @@ Gains and thresholds      288          4896   14688
 Total                     314          5197   15591
 ========================  ===========  =====  ==========
 
-The register file netlist holds 17,407 flops in 91,647 cells. All 5197 bits pass the copy check, and the gate-level run passes 199 checks over 24 forced upsets. Both checks were run against the faults they are meant for, on copies of the netlist or the RTL. With copy 2 of ``RptPeriod`` removed from the netlist and its outputs tied to copy 0, as a merge would leave it, ``tmr-check`` fails on those 8 bits, and with the outputs of one copy left unread it fails on the 8 cells of that copy. With the voter replaced by copy 0 in the RTL, the copy count passes, because the disagreement check still reads all three copies, and ``tmr-gate`` fails 40 of its 199 checks.
+In ``make tmr-check`` the register file netlist holds 17,407 flops in 91,647 cells, and all 5197 bits pass the copy check. ``make tmr-gate`` passes 199 checks over 24 forced upsets. Both checks were run against the faults they are meant for, on copies of the netlist or the RTL. With copy 2 of ``RptPeriod`` removed from the netlist and its outputs tied to copy 0, as a merge would leave it, ``tmr-check`` fails on those 8 bits, and with the outputs of one copy left unread it fails on the 8 cells of that copy. With the voter replaced by copy 0 in the RTL, the copy count passes, because the disagreement check still reads all three copies, and ``tmr-gate`` fails 40 of its 199 checks.
 
 The routed register file holds the gains and thresholds of module 0 only (see Gandaki-CONC layout, Units and sizes), so ``tmr-check-routed`` expects 1933 bits: the 49 control bits, the 252 per-module bits and 34 bits for each of 48 cells.
 
