@@ -1,7 +1,7 @@
 Gandaki-CONC layout
 ===================
 
-The default build synthesizes to about 498,000 cells, which is more than the layout flow takes in one run on the machines we share. We therefore lay the design out unit by unit. Each unit is synthesized alone at the slow corner and placed and routed by the stock OpenROAD flow scripts on the IHP SG13G2 platform, from one layout config and one SDC that take their per-unit settings from variables. The full-size design is timed only by synthesis (``make synth``), so the layout results below say nothing about paths that cross from one unit to another. The tools behind each step are named in Tools, Steps.
+The default build synthesizes to about 508,000 cells (``make synth``), which is more than the layout flow takes in one run on the machines we share. We therefore lay the design out unit by unit. Each unit is synthesized alone at the slow corner and placed and routed by the stock OpenROAD flow scripts on the IHP SG13G2 platform, from one layout config and one SDC that take their per-unit settings from variables. The full-size design is timed only by synthesis (``make synth``), so the layout results below say nothing about paths that cross from one unit to another. The tools behind each step are named in Tools, Steps.
 
 Units and sizes
 ---------------
