@@ -53,25 +53,6 @@ Code  Word      Command         Effect in crossing ``y + 1``
 5     ``0x5A``  Snapshot        Lane words and counters are copied, see `Snapshot`_
 ====  ========  ==============  ===================================================================
 
-Resets
-~~~~~~
-
-``rst_n`` resets every flop of the block, the register file included. Its release is synchronized, and the block leaves reset two cycles after ``rst_n`` rises. The block has one clock domain and ``rst_n`` is its only hardware reset, so no part of the block is ever in reset alone. While the block is in reset no port accepts a transfer. The I2C target acknowledges nothing and leaves SDA released, fast-command words and lane words are ignored, and ``out_strobe`` is low. A START on I2C or a strobe in the first cycle after reset is handled normally.
-
-The three soft resets each touch one part of the block. Apart from applying the reference latency and the staged settings, none of them changes a register, a counter or a status bit.
-
-=============  ================================================  ==============================================
-Reset          Clears                                            Keeps running
-=============  ================================================  ==============================================
-Counter reset  crossing id and bunch number                      input lanes, which keep their lock, and the
-                                                                 crossings in flight, which keep their ids
-Link reset     lock, bit offset, latency and delay of every      everything else. Packets carry the error flag
-               input lane. The reference latency is applied.     until the lanes have relocked.
-Buffer reset   every packet that has not started on the output   input path, counters, the packet already on
-               and every packet decided until the switch. The    the output, which finishes, and the status-row
-               staged settings are applied at the switch.        numbering
-=============  ================================================  ==============================================
-
 I2C target
 ----------
 
@@ -375,6 +356,25 @@ in the first cycle of its crossing         16
 
 Each crossing by which ``D`` exceeds the largest ``λ`` adds two cycles. With ``T`` words buffered a packet's first word has at most ``T - 1`` words ahead of it and ``K`` rows carry ``T`` words, so it leaves at most 32 rows (64 cycles) later than with an empty buffer. At any lane count, a word written to the buffer therefore leaves at the latest in the ``K``-th row counted from the first row sampled after its write, which is within ``2K + 2`` cycles of the write, unless a buffer reset discards it.
 
+Resets
+------
+
+``rst_n`` resets every flop of the block, the register file included. Its release is synchronized, and the block leaves reset two cycles after ``rst_n`` rises. The block has one clock domain and ``rst_n`` is its only hardware reset, so no part of the block is ever in reset alone. While the block is in reset no port accepts a transfer. The I2C target acknowledges nothing and leaves SDA released, fast-command words and lane words are ignored, and ``out_strobe`` is low. A START on I2C or a strobe in the first cycle after reset is handled normally.
+
+The three soft resets each touch one part of the block. Apart from applying the reference latency and the staged settings, none of them changes a register, a counter or a status bit.
+
+=============  ================================================  ==============================================
+Reset          Clears                                            Keeps running
+=============  ================================================  ==============================================
+Counter reset  crossing id and bunch number                      input lanes, which keep their lock, and the
+                                                                 crossings in flight, which keep their ids
+Link reset     lock, bit offset, latency and delay of every      everything else. Packets carry the error flag
+               input lane. The reference latency is applied.     until the lanes have relocked.
+Buffer reset   every packet that has not started on the output   input path, counters, the packet already on
+               and every packet decided until the switch. The    the output, which finishes, and the status-row
+               staged settings are applied at the switch.        numbering
+=============  ================================================  ==============================================
+
 Registers
 ---------
 
@@ -536,7 +536,7 @@ In a crossing with ``c = 0`` a module in repeater mode sends its 48 aligned 7-bi
 Concurrent requests
 -------------------
 
-Where two requests meet on one register or resource, the outcome is fixed as below.
+Where two requests meet on one register or resource, the outcome is fixed as below. Cases that a section above already settles point to it.
 
 .. list-table::
    :header-rows: 1
@@ -553,33 +553,33 @@ Where two requests meet on one register or resource, the outcome is fixed as bel
    * - Orbit reset in the crossing in which the bunch number wraps
      - The orbit number is 0.
    * - Counter reset in the crossing in which the bunch number would wrap
-     - The orbit number does not advance.
+     - See `Fast commands`_.
    * - Counter reset with crossings in flight
-     - The crossings in flight keep their data and consecutive ids, and the first sender crossing after the reset has id 0.
+     - See `Packet crossing id`_.
    * - Two counter resets less than ``D + 2`` crossings apart
-     - Each reset is followed on its own (see `Packet crossing id`_). Every crossing carries the id of its sender crossing, a locked lane does not mismatch, and the repeater count restarts with the first sender crossing after each reset.
+     - See `Packet crossing id`_ and `Repeater`_.
    * - Counter reset and a link reset that changes ``D`` in one of the ``D`` crossings after it
-     - The counter takes the ``D`` of each crossing, as given in `Packet crossing id`_. Lanes that relock before its ids are right again can mismatch and lose lock again.
+     - See `Packet crossing id`_.
    * - Counter reset while a lane is locked or searching
-     - A locked lane keeps its lock. A searching lane may restart its count, and a lane that locks within ``λ`` crossings of the reset relocks after ``LockBad`` crossings.
+     - See `Link reset`_.
    * - Write of ``RefLatency`` and a link reset
-     - A write committed before the crossing in which the link reset acts is taken, a later one waits for the next link reset.
+     - See `When a write applies`_.
    * - Write of a staged register and a buffer reset
-     - A write committed before the first cycle of crossing ``S + 1`` is taken at the switch row ``S``, a later one waits for the next buffer reset.
+     - See `When a write applies`_.
    * - Buffer reset while a packet is on the output
-     - The started packet finishes, and the packets behind it are discarded.
+     - See `Buffer reset`_.
    * - Buffer reset and the rows around it
      - The row before row ``B`` is sent as usual. From row ``B`` on no packet starts until the switch.
    * - Buffer reset while another is under way
-     - ``B`` moves forward and the switch waits for the first status row after it.
+     - See `Buffer reset`_.
    * - Status row and a packet on the output
-     - The status word takes lane 0 and the packet continues on the next lane.
+     - See `Output rows`_.
    * - Packets of one crossing competing for the buffer
-     - They are decided in the rotating grant order, each seeing those ahead of it, and written in module order.
+     - See `Decision rule`_.
    * - Buffer write and row sample in the same cycle
-     - A packet is visible from the cycle after its write, so the packets of modules 0 and 1 can join row ``r(n)`` and the packet of module 2 row ``r(n) + 1``.
+     - See `Output rows`_.
    * - Drain of a row and a decision
-     - The decisions for crossing ``n`` see the words drained by rows up to ``r(n) - 4`` only.
+     - See `Decision timing`_.
    * - Gain, threshold or mask write while the data path reads it
      - Every cell of a crossing sees either the old or the new value, by the rules of `When a write applies`_. A threshold write applies one crossing earlier than a gain write committed in the same cycle.
    * - Two gain or threshold commits
@@ -595,11 +595,11 @@ Where two requests meet on one register or resource, the outcome is fixed as bel
    * - Upset in one copy of a triplicated register and a write to it in the same cycle
      - The write wins in all three copies.
    * - Upsets in two registers in the same cycle
-     - ``Upsets`` counts two.
+     - See `Counters and status`_.
    * - Mode, ``BcCount`` or ``RptPeriod`` write while crossings are in flight
      - Each crossing is packed with the values captured at its aligned cycle (see `When a write applies`_), so a crossing never mixes two modes or two counts, and the receiver frames every packet by its count.
    * - Counter reset while a module is in repeater mode
-     - The crossings in flight keep counting, and the count restarts at 0 with the first sender crossing after the reset, which sends.
+     - See `Repeater`_.
    * - ``RptPeriod`` lowered below the running count
      - The next crossing has count 0 and sends, because its ``c + 1`` is at least the new ``k``.
    * - I2C access in the crossing in which a soft reset acts
