@@ -72,11 +72,13 @@
 #define GDK_REG_MASK(module)    (0x0030u + 8u * (module))
 #define GDK_MASK_BYTES          6u
 #define GDK_MASK_CELL(cell)     (1ull << (cell))
+#define GDK_MASK_RESET          0x0ull
 
 #define GDK_REG_GAIN(cell)      (0x0100u + 2u * (cell))
 #define GDK_GAIN_BYTES          2u
 #define GDK_GAIN_MASK           0x0FFFu
 #define GDK_GAIN_UNITY          0x0800u
+#define GDK_GAIN_RESET          GDK_GAIN_UNITY
 
 #define GDK_REG_THRESHOLD(cell) (0x0400u + 4u * (cell))
 #define GDK_THRESHOLD_BYTES     4u
@@ -89,8 +91,8 @@
 #define GDK_STATUS_CONFIG_ERROR_MASK   0x01u
 #define GDK_STATUS_OVERFLOW_SHIFT      1u
 #define GDK_STATUS_OVERFLOW_MASK       0x02u
-#define GDK_STATUS_LOCKED_SHIFT        2u
-#define GDK_STATUS_LOCKED_MASK         0x04u
+#define GDK_STATUS_PHASE_FIXED_SHIFT   2u
+#define GDK_STATUS_PHASE_FIXED_MASK    0x04u
 #define GDK_STATUS_LOCK_LOST_SHIFT     3u
 #define GDK_STATUS_LOCK_LOST_MASK      0x08u
 #define GDK_STATUS_FC_ERROR_SHIFT      4u
@@ -156,7 +158,9 @@
 #define GDK_REG_SNAP_WORD(lane) (0x0900u + 4u * (lane))
 #define GDK_SNAP_WORD_BYTES     4u
 #define GDK_REG_SNAP_BUNCH      0x0990u
+#define GDK_SNAP_BUNCH_BYTES    2u
 #define GDK_REG_SNAP_ORBIT      0x0994u
+#define GDK_SNAP_ORBIT_BYTES    4u
 #define GDK_REG_SNAP_XID        0x0998u
 
 #define GDK_LANE_HEADER_SHIFT   28u
