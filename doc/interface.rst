@@ -172,7 +172,7 @@ A word that is not used has its four codes forced to zero, and its module's pack
 Link reset
 ~~~~~~~~~~
 
-Let a link reset act in crossing ``y``. All lanes drop its lock, offset, latency, delay and offset counts, and no loss of lock is counted. The new ``D`` is the ``RefLatency`` value committed before crossing ``y`` begins, and it applies from the crossing aligned in ``y + 2`` on (see `Packet crossing id`_). The crossing aligned in crossing ``y + 1`` and all later ones have zero cells and the error flag on a lane until that lane has relocked. A clean lane locks on the words of crossing ``y + LockGood - 1``, unless a lower offset happens to step as often.
+Let a link reset act in crossing ``y``. All lanes drop their lock, offset, latency, delay and offset counts, and no loss of lock is counted. The new ``D`` is taken from ``RefLatency`` as given in `When a write applies`_, and `Packet crossing id`_ gives the crossings that use it. The crossing aligned in crossing ``y + 1`` and all later ones have zero cells and the error flag on a lane until that lane has relocked. A clean lane locks on the words of crossing ``y + LockGood - 1``, unless a lower offset happens to step as often.
 
 A counter reset does not touch the lanes. After a counter reset in crossing ``y`` a locked lane also takes a header of 0 as good in the words of crossing ``y + λ``, provided the words it needs were received. A searching lane has no such exception, and its good-header count may restart. Note that a lane that locks within ``λ`` crossings after a counter reset measures its latency across the step. Its words then mismatch, and it relocks with the right latency after ``LockBad`` crossings.
 
