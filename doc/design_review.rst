@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before any design work by reviewers who had no part in it and worked concrete cases through it. A second review of the plan, and the design work itself, found further cases. Each row gives the failing case, its severity, the fix or the reason for none, and the tests or make targets that exercise it.
+Before any design work the plan was reviewed by working concrete cases through it, with only the requirements and the plan at hand. A second review of the plan, and the design work itself, found further cases. Each row gives the failing case, its severity, the fix or the reason for none, and the tests or make targets that exercise it.
 
 Unit tests are named ``<unit>/<test>`` and top-level tests ``top/<test>`` and ``regs/<test>``, all run by ``make test``. The long runs of ``dv/top/targets.txt`` are run by ``make targets``, and the proof tasks of ``dv/formal/gdk_bufpath.sby`` by ``make formal`` and ``make formal-pdr``.
 
