@@ -35,21 +35,9 @@ module gdk_outfmt
 
   // PACKET LENGTH TABLE
   localparam int unsigned Lanes = CFG.out_lanes;
-  localparam int unsigned CountCodes = 2 ** CountW;
   localparam int unsigned TruncatedBit = WordW - XidW - 1;  // header truncation flag
   localparam int unsigned CountLsb = WordW - PrefixW;
-
-  typedef logic [CountCodes-1:0][LenW-1:0] length_table_t;
-
-  function automatic length_table_t length_table();
-    length_table_t result;
-    for (int count = 0; count < CountCodes; count++) begin
-      result[count] = packet_words(CountW'(count));
-    end
-    return result;
-  endfunction
-
-  localparam length_table_t LengthTable = length_table();
+  localparam packet_length_table_t LengthTable = packet_length_table();
 
   function automatic logic [LenW-1:0] first_word_length(input logic [WordW-1:0] word);
     return word[TruncatedBit] ? LenW'(1) : LengthTable[word[CountLsb+:CountW]];

@@ -29,7 +29,7 @@ module gdk_packer
 );
 
   localparam int unsigned Pipes = 2;
-  localparam int unsigned CountValues = 1 << CountW;
+  localparam packet_length_table_t PacketWords = packet_length_table();
 
   typedef struct packed {
     logic [ModuleW-1:0]  module_index;
@@ -40,16 +40,6 @@ module gdk_packer
     logic [CountW-1:0]   count;
     logic [LenW-1:0]     words;
   } packet_head_t;
-
-  function automatic logic [CountValues-1:0][LenW-1:0] words_table();
-    logic [CountValues-1:0][LenW-1:0] table_words;
-    for (int unsigned count = 0; count < CountValues; count++) begin
-      table_words[count] = packet_words(CountW'(count));
-    end
-    return table_words;
-  endfunction
-
-  localparam logic [CountValues-1:0][LenW-1:0] PacketWords = words_table();
 
   if (CFG.modules != MaxModules) begin : g_modules_check
     $error("gdk_packer: two pipelines serve exactly %0d modules", MaxModules);

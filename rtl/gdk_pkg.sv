@@ -430,6 +430,19 @@ package gdk_pkg;
     return LenW'((bits + WordW - 1) / WordW);
   endfunction
 
+  // Packet length of every count code
+  localparam int unsigned CountCodes = 1 << CountW;
+
+  typedef logic [CountCodes-1:0][LenW-1:0] packet_length_table_t;
+
+  function automatic packet_length_table_t packet_length_table();
+    packet_length_table_t lengths;
+    for (int unsigned count = 0; count < CountCodes; count++) begin
+      lengths[count] = packet_words(CountW'(count));
+    end
+    return lengths;
+  endfunction
+
   // ALLOCATOR LIMITS
   // T(L): words the buffer may hold at lane count L
   // Only the depth of the build matters here

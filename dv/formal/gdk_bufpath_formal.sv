@@ -31,15 +31,8 @@ module gdk_bufpath_formal
   // packet_words out of the solver's problem.
   typedef logic [Counts-1:0][LenW-1:0] length_table_t;
 
-  function automatic length_table_t length_table();
-    length_table_t result;
-    for (int count = 0; count < Counts; count++) begin
-      result[count] = packet_words(CountW'(count));
-    end
-    return result;
-  endfunction
-
-  localparam length_table_t LengthTable = length_table();
+  localparam packet_length_table_t PacketLengths = packet_length_table();
+  localparam length_table_t LengthTable = PacketLengths[Counts-1:0];
 
   // RESET AND CROSSINGS
   // The phase flop starts from either value, so a crossing may begin in the
