@@ -512,11 +512,17 @@ The mutation check plants one fault at a time in a copy of the RTL and runs one 
 Drawing the lines
 ~~~~~~~~~~~~~~~~~
 
-``dv/mutants/draw.py`` reads the RTL files of the default build's file list and keeps every line where one of the operators below can change the logic. It leaves out comments, module port lists and instance connections, declarations, preprocessor lines, reset conditions, generate loops and conditions, the generate branches that stand in for a module, lane or mode the default build has, each module's assertions section and every other assertion, and the package functions that the build never calls.
+``dv/mutants/draw.py`` takes its candidates from the RTL files of the default build's file list, each file up to its ``// ASSERTIONS`` line. A candidate is an ``if`` or ``for`` header or a one-line assignment, that is a line that matches this extended regular expression::
 
-Each candidate line is classed as control or data. A line is control when it holds an ``if``, ``case``, ``for`` or ``while`` condition, a comparison or logical operator, a one-bit flag, a step by one, or an assignment to a signal named for a state, valid, enable, count, pointer, lock, reset or handshake. Every other line is data.
+    ^\s*((end else )?if \(|for \(|(assign )?[a-z_][a-z0-9_.]*(\[[^]]*\])* <?= .*;$)
 
-The sorted candidates are shuffled by ``shuf --random-source=<(yes <seed>)``, so the same RTL and seed give the same draw on the same coreutils. We walk the shuffled list and take lines until 15 control and 15 data lines are found, at most two from one file, which spreads the 30 over the units. The fault of a line is chosen from the kinds that fit it, in the fixed order of the table, by a hash of the seed, the file and the line number.
+Lines that name ``rst_n`` or ``genvar``, labelled generate blocks (``begin :``), system tasks and assertions are left out, and so is a line where no operator below fits. The operators rely on the Verible layout, which puts a space on each side of a binary operator. The rule does not ask whether the default build reaches a line, so a line in a generate branch that the build leaves out can be drawn, and its survivor is then proved equivalent.
+
+A line is control when it is an ``if`` or ``for`` header, or when the right side of its assignment holds a comparison, a logical operator, a step by one or a lone ``1'b0`` or ``1'b1``. It is also control when a part of the assigned name, between underscores or dots, is one of the words of ``CONTROL_NAME`` in the script (``state``, ``valid``, ``enable``, ``count``, ``ptr``, ``lock``, ``reset``, ``flush``, ``ready``, ``grant``, ``ack`` and a few more). Every other line is data.
+
+The sorted candidates (``file:line``) are shuffled by ``shuf --random-source=<(yes <seed>)``, so the same RTL, table and seed give the same draw on the same coreutils. We walk the shuffled list and take lines until the requested numbers of control and data lines are found. A file gives at most two rows, counting the rows already in the table, which spreads the draw over the units, and a line whose text is already in the table or that a ``# left:`` line names is skipped.
+
+The operators that fit a line are taken in the fixed order of the table below, and row ``M<n>`` gets the one at position n modulo their count. The fault goes in at the first place on the line where that operator fits. All operators but ``index-inc`` and ``if-invert`` act on the right side of an assignment only.
 
 ===============  ===================================================================
 Operator         Fault
@@ -527,13 +533,15 @@ Operator         Fault
 ``and-or``       binary ``&`` becomes ``|``, ``or-and`` the reverse, ``xor-or`` ``^`` to ``|``
 ``land-lor``     ``&&`` becomes ``||``, and ``lor-land`` the reverse
 ``not-drop``     a ``~`` is removed, and ``lnot-drop`` a ``!``
-``const-flip``   a constant 0 becomes 1 or the reverse (``0``, ``1'b0``, ``'0``)
-``reset-flip``   the same inside a reset branch, so the reset value flips
-``index-inc``    a variable index ``[i]`` becomes ``[i + 1]``
-``if-invert``    ``if (c)`` becomes ``if (!(c))``
+``const-flip``   a constant 0 becomes 1 or the reverse (``0``, ``1'b0``, ``'0``), not in an index
+``reset-flip``   the same where a nonblocking assignment gives a lone constant, as a reset does
+``index-inc``    an index that is a lower-case name, ``[i]``, becomes ``[i + 1]``
+``if-invert``    ``if (c) begin`` becomes ``if (!(c)) begin``
 ===============  ===================================================================
 
-The draw of record was made once, with the optional-mode units in the RTL, by ``python3 dv/mutants/draw.py --seed gandaki --control 15 --data 15``, and its seed stands in the table header. The script fills the test column with the first run of the unit testbench that compiles the file, or ``top/tb_top_2_profiles`` for a file that no unit testbench compiles, and we then set each row to the shortest run most likely to catch its fault before the table is committed.
+A draw such as ``python3 dv/mutants/draw.py --seed <seed> --control 15 --data 15`` appends a ``# draw`` line and its rows to the end of the table and changes no line above them, and ``--list`` prints the candidates with their class. The script fills the test column with the first run of the unit testbench whose file list names the file (the shortest such list), or ``top/tb_top_2_profiles`` for a file that no unit testbench compiles. We then set each row to the shortest run most likely to catch its fault before the table is committed.
+
+The table header gives the seed of every row in the table: ``gandaki`` drew M01 to M30 with the optional-mode units in the RTL, ``gandaki-2`` drew M31 and M32, and ``gandaki-3`` drew M33. The rule above does not give these rows again from those seeds, and a new draw takes a new seed.
 
 Mutation table
 ~~~~~~~~~~~~~~
@@ -557,7 +565,7 @@ old, new    the whole line before and after the fault, without its indentation
 Running
 ~~~~~~~
 
-``make mutants`` runs the rows of the units listed in ``dv/mutants/ci.txt``, and ``make mutants-all`` runs every row. For each row ``dv/mutants/run.py`` copies ``rtl/`` and ``dv/`` to ``build/mutants/<id>/``, replaces the line there, and runs the named test on the copy through ``dv/run_tests.py --root``. A row whose old text is not found on its line fails the check. Every named test also runs once on the unmutated RTL, and a test that fails there fails the check, because a kill would mean nothing. The rows run in parallel with ``JOBS`` jobs and a wall-clock limit of ``MUTANT_TIMEOUT`` seconds each. ``--record`` writes the results into the table's result column.
+``make mutants`` runs the rows of the units listed in ``dv/mutants/ci.txt``, and ``make mutants-all`` runs every row. ``dv/mutants/run.py`` first runs every named test once on the unmutated RTL, in one call of ``dv/run_tests.py``, and stops with a failure if any of them fails, because a kill would then mean nothing. For each row it then copies ``rtl/`` and ``dv/`` to ``build/mutants/<id>/``, replaces the line there, and runs the named test on the copy through ``dv/run_tests.py --root``. The row's result comes from the runner's status line and the run's log, read with the simulator's error and build-error patterns of ``make test``. A row whose old text is not found on its line fails the check, and so does a table line that is neither a comment nor a row. The rows run in parallel with ``JOBS`` jobs and a wall-clock limit of ``MUTANT_TIMEOUT`` seconds each. ``MUTANT_FLAGS=--record`` writes the results into the table's result column.
 
 ==========  =========================================================================  ===========
 Result      Meaning                                                                    Check
@@ -568,10 +576,11 @@ survived    the test passed                                                     
 waived      the test passed and the row carries a reason                               passes
 no-build    the copy did not compile or elaborate, the row must leave the table        fails
 time-out    the wall-clock limit ended the run                                         fails
-error       the row could not be applied, or the test failed on the unmutated RTL      fails
+error       the row could not be applied, or the run failed without an error line      fails
+            (a crash)
 ==========  =========================================================================  ===========
 
-The runner prints ``N killed, N survived, N waived`` and writes ``build/mutants/results.tsv``. A survivor gets a new test, or is proved equivalent to the unmutated RTL with eqy, and its waiver then starts with ``equivalent``. At most two rows may carry any other waiver, and the runner fails if more do.
+The runner prints one line per row and then ``N killed, N survived, N waived``, and each copy keeps its logs under ``build/mutants/<id>/tests/``. A survivor gets a new test, or is proved equivalent to the unmutated RTL with eqy, and its waiver then starts with ``equivalent``. At most two rows may carry any other waiver, and the runner fails if more do.
 
 ``make mutants-eqy`` proves every row marked equivalent. For each one eqy compares the module of the row's file with the fault against the same module without it, both read with yosys-slang and with the assertions left out. Only that file differs, so the modules below it are the same on both sides and are kept as black boxes. Only ports and flops are matched by name, because an internal net may differ where no flop or output can see it. A proof takes a few minutes, so CI does not run it.
 

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import collections
 import concurrent.futures
 import os
 import re
@@ -7,151 +8,160 @@ import shutil
 import subprocess
 import sys
 import time
-from dataclasses import dataclass
 from pathlib import Path
 
-sys.dont_write_bytecode = True
-sys.path.insert(0, str(Path(__file__).resolve().parent))
-import table  # noqa: E402
-
-FILE_LIST = "rtl/gdk_conc_default.f"
-STATUS_LINE = re.compile(r"^(PASS|FAIL|XPASS|XFAIL)\s+(\S+)\s+([\d.]+) s\s+(\S+)\s*(.*)$")
+ROOT = Path(__file__).resolve().parent.parent.parent
+COLUMNS = "id\tunit\tfile\tline\tclass\toperator\ttest\tresult\twaiver\told\tnew"
+ROW = re.compile(r"M\d+\t\w+\t\S+\t\d+\t(control|data)\t[\w-]+\t\S+\t(-|killed|survived|no-build|time-out|error)"
+                 r"\t[^\t]*\t[^\t]+\t[^\t]+")
 TEST_ENDS = ("no TEST PASSED line", "zero checks")
 MAX_WAIVERS = 2
 
 
-@dataclass
-class Outcome:
-    result: str
-    seconds: float
-    reason: str
-    log: str
-
-
 def fail(message):
-    print(f"mutants: {message}", file=sys.stderr)
-    sys.exit(2)
+    sys.exit(f"mutants: {message}")
+
+
+# TABLE
+def read_table(path):
+    if not path.is_file():
+        fail(f"no table {path}")
+    rows = []
+    for number, line in enumerate(path.read_text().splitlines(), start=1):
+        if not line.strip() or (line.startswith("#") and "\t" not in line) or line == COLUMNS:
+            continue
+        row = dict(zip(COLUMNS.split("\t"), line.split("\t")))
+        if not ROW.fullmatch(line) or row["old"] == row["new"] or row["id"] in {other["id"] for other in rows}:
+            fail(f"{path.name}:{number}: not a row of the table")
+        rows.append(row)
+    return rows
+
+
+def record(path, outcomes):
+    text = path.read_text()
+    for identifier, outcome in outcomes.items():
+        text = re.sub(rf"^({identifier}(\t[^\t]*){{6}}\t)[^\t]*", rf"\g<1>{outcome[0]}", text, flags=re.MULTILINE)
+    path.write_text(text)
 
 
 # ONE SIMULATION
-def simulate(root, tree, build, test, timeout, patterns):
-    """Runs one named test of the test lists on the tree given, through the project's runner."""
-    command = [
-        sys.executable, str(root / "dv" / "run_tests.py"), "--root", str(tree), "--build", str(build),
-        "--jobs", "1", "--timeout", str(timeout), "--known", os.devnull, "--run", test, test.split("/")[0],
-    ]
-    start = time.monotonic()
-    process = subprocess.run(command, cwd=root, stdin=subprocess.DEVNULL, capture_output=True, text=True)
-    seconds = time.monotonic() - start
-    status = next((STATUS_LINE.match(line) for line in process.stdout.splitlines()
-                   if STATUS_LINE.match(line) and STATUS_LINE.match(line).group(2) == test), None)
-    if status is None:
-        detail = (process.stderr.strip() or process.stdout.strip() or "no output").splitlines()[-1]
-        return Outcome("error", seconds, f"the test runner gave no result: {detail}", "")
+def run_tests(tree, build, tests, jobs, timeout):
+    command = [sys.executable, str(ROOT / "dv/run_tests.py"), "--root", str(tree), "--build", str(build), "--jobs",
+               str(jobs), "--timeout", str(timeout), "--known", os.devnull]
+    command += [f"--run={test}" for test in tests] + sorted({test.split("/")[0] for test in tests})
+    return subprocess.run(command, cwd=ROOT, stdin=subprocess.DEVNULL, capture_output=True, text=True)
 
-    log = tree / status.group(4)
-    text = log.read_text(errors="replace").splitlines()[1:] if log.is_file() else []
-    reason = status.group(5)
-    relative_log = os.path.relpath(log, root)
-    if any(patterns["build"].search(line) for line in text):
-        first = next(line for line in text if patterns["build"].search(line))
-        return Outcome("no-build", seconds, first.strip()[:120], relative_log)
-    if status.group(1) in ("PASS", "XPASS"):
-        return Outcome("survived", seconds, "", relative_log)
+
+def simulate(tree, test, timeout, patterns):
+    """Result, seconds and reason of one run of the test on the tree."""
+    start = time.monotonic()
+    process = run_tests(tree, tree / "tests", [test], 1, timeout)
+    seconds = time.monotonic() - start
+    status = re.search(rf"^(X?PASS|X?FAIL) +{re.escape(test)} +[\d.]+ s +(\S+) *(.*)$", process.stdout, re.MULTILINE)
+    if status is None:
+        output = (process.stderr + process.stdout).strip() or "no output"
+        return "error", seconds, f"the test runner gave no result: {output.splitlines()[-1]}"
+
+    verdict, log, reason = status.groups()
+    text = (tree / log).read_text(errors="replace").splitlines()[1:] if (tree / log).is_file() else []
+    build_errors = [line.strip() for line in text if patterns["build"].search(line)]
+    if build_errors:
+        return "no-build", seconds, build_errors[0][:120]
+    if verdict.endswith("PASS"):
+        return "survived", seconds, ""
     if reason.startswith("timed out"):
-        return Outcome("time-out", seconds, reason, relative_log)
-    if any(patterns["error"].search(line) for line in text) or reason in TEST_ENDS:
-        return Outcome("killed", seconds, reason, relative_log)
-    return Outcome("error", seconds, reason or "failed without a reason", relative_log)
+        return "time-out", seconds, reason
+    if reason in TEST_ENDS or any(patterns["error"].search(line) for line in text):
+        return "killed", seconds, reason
+    return "error", seconds, reason or f"failed without a reason, log in {log}"
 
 
 # ONE MUTANT
-def apply(row, tree):
-    path = tree / row.file
-    lines = path.read_text().split("\n")
-    if row.line > len(lines) or lines[row.line - 1].strip() != row.old:
+def copy_with_fault(row, tree, folders):
+    shutil.rmtree(tree, ignore_errors=True)
+    for folder in folders:
+        shutil.copytree(ROOT / folder, tree / folder, ignore=shutil.ignore_patterns("__pycache__"))
+    path = tree / row["file"]
+    lines = path.read_text().split("\n") if path.is_file() else []
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
         return False
-    line = lines[row.line - 1]
-    lines[row.line - 1] = line[:len(line) - len(line.lstrip())] + row.new
+    lines[index] = lines[index][:len(lines[index]) - len(lines[index].lstrip())] + row["new"]
     path.write_text("\n".join(lines))
     return True
 
 
-def copy_tree(root, tree, row, folders):
-    shutil.rmtree(tree, ignore_errors=True)
-    for folder in folders:
-        shutil.copytree(root / folder, tree / folder, ignore=shutil.ignore_patterns("__pycache__"))
-    return apply(row, tree)
+def run_mutant(row, out, timeout, patterns):
+    tree = out / row["id"]
+    if not copy_with_fault(row, tree, ("rtl", "dv")):
+        return "error", 0.0, f"old text not found on {row['file']}:{row['line']}, the row must leave the table"
+    outcome = simulate(tree, row["test"], timeout, patterns)
 
-
-def mutate_and_run(root, out, row, timeout, patterns):
-    tree = out / row.id
-    if not copy_tree(root, tree, row, ("rtl", "dv")):
-        return Outcome("error", 0.0, f"old text not found on {row.file}:{row.line}, the row must leave the table", "")
-    outcome = simulate(root, tree, tree / "tests", row.test, timeout, patterns)
-
-    # Compiled images take up to a few hundred megabytes, the logs and the copy stay.
+    # A compiled image takes up to a few hundred megabytes, so only the copy and its logs stay
     for cache in (tree / "tests").glob("*/cache"):
         shutil.rmtree(cache, ignore_errors=True)
     return outcome
 
 
 # EQUIVALENCE
-def prove(root, out, row, jobs, timeout):
+def prove(row, out, jobs, timeout):
     """Proves the module of the row's file with the fault equal to the module without it."""
-    tree = out / row.id / "eqy"
-    if not copy_tree(root, tree, row, ("rtl",)):
-        return Outcome("error", 0.0, f"old text not found on {row.file}:{row.line}", "")
-    module = re.search(r"^\s*module\s+(\w+)", (root / row.file).read_text(), re.MULTILINE)
-    if module is None:
-        return Outcome("error", 0.0, f"{row.file} holds no module to prove", "")
-    top = module.group(1)
-    sources = [line.strip() for line in (root / FILE_LIST).read_text().splitlines() if line.strip().endswith(".sv")]
+    tree = out / row["id"] / "eqy"
+    if not copy_with_fault(row, tree, ("rtl",)):
+        return "error", f"old text not found on {row['file']}:{row['line']}"
+    top = re.search(r"^module (\w+)", (ROOT / row["file"]).read_text(), re.MULTILINE)[1]
+    sources = [name for name in (ROOT / "rtl/gdk_conc_default.f").read_text().split() if name.endswith(".sv")]
 
-    # Only the row's file differs, so the modules below the top are the same on both sides and stay black boxes.
-    # Only ports and flops keep their names for matching, because an internal net may differ where no flop or
-    # output can see it.
+    # Only the row's file differs, so the modules below the top stay black boxes. Only ports and flops keep their
+    # names for matching, because an internal net may differ where no flop or output can see it.
     sections = []
-    for side, base in (("gold", root), ("gate", tree)):
+    for side, base in (("gold", ROOT), ("gate", tree)):
         files = " ".join(str(base / source) for source in sources)
-        sections.append(f"[{side}]\nplugin -i slang\n"
-                        f"read_slang --keep-hierarchy --ignore-assertions --top {top} {files}\n"
-                        f"blackbox *$*\nprep -top {top}\n"
-                        f"rename -hide w:* x:* %d t:*dff* %co:+[Q] w:* %i %d\n")
-    config = tree / f"{row.id}.eqy"
+        sections.append(f"[{side}]\nplugin -i slang\nread_slang --keep-hierarchy --ignore-assertions --top {top} "
+                        f"{files}\nblackbox *$*\nprep -top {top}\nrename -hide w:* x:* %d t:*dff* %co:+[Q] w:* %i %d\n")
+    config = tree / f"{row['id']}.eqy"
     config.write_text("\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 10\n")
 
-    start = time.monotonic()
     log = tree / "eqy.log"
+    command = ["eqy", "-f", "-j", str(jobs), "-d", str(tree / "work"), str(config)]
     try:
         with open(log, "w") as output:
-            process = subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", str(tree / "work"), str(config)],
-                                     cwd=tree, stdin=subprocess.DEVNULL, stdout=output, stderr=subprocess.STDOUT,
-                                     timeout=timeout)
+            process = subprocess.run(command, cwd=tree, stdin=subprocess.DEVNULL, stdout=output,
+                                     stderr=subprocess.STDOUT, timeout=timeout)
     except FileNotFoundError:
-        return Outcome("error", 0.0, "eqy is not installed", "")
+        return "error", "eqy is not installed"
     except subprocess.TimeoutExpired:
-        return Outcome("time-out", time.monotonic() - start, f"eqy timed out after {timeout:.0f} s",
-                       os.path.relpath(log, root))
-    seconds = time.monotonic() - start
-    verdict = re.findall(r"DONE \((\w+), rc=", log.read_text(errors="replace"))
-    result = "proved" if process.returncode == 0 and verdict == ["PASS"] else "not proved"
-    return Outcome(result, seconds, f"eqy on {top}: {verdict[-1] if verdict else 'no verdict'}",
-                   os.path.relpath(log, root))
+        return "time-out", f"eqy timed out after {timeout:.0f} s, log in {os.path.relpath(log, ROOT)}"
+    verdicts = re.findall(r"DONE \((\w+), rc=", log.read_text(errors="replace"))
+    result = "proved" if process.returncode == 0 and verdicts == ["PASS"] else "not proved"
+    return result, f"eqy on {top}: {verdicts[-1] if verdicts else 'no verdict'}, log in {os.path.relpath(log, ROOT)}"
 
 
-def prove_rows(root, out, rows, jobs, timeout):
-    rows = [row for row in rows if row.waiver.startswith("equivalent")]
+def prove_rows(rows, out, jobs, timeout):
+    rows = [row for row in rows if row["waiver"].startswith("equivalent")]
     if not rows:
         fail("no row in scope is marked equivalent")
     failed = 0
     for row in rows:
-        outcome = prove(root, out, row, jobs, timeout)
-        failed += outcome.result != "proved"
-        print(f"{outcome.result:10} {row.id} {row.file}:{row.line:<5} {outcome.seconds:6.1f} s  {outcome.reason}",
+        start = time.monotonic()
+        result, reason = prove(row, out, jobs, timeout)
+        failed += result != "proved"
+        print(f"{result:10} {row['id']} {row['file']}:{row['line']:<5} {time.monotonic() - start:6.1f} s  {reason}",
               flush=True)
     print(f"{len(rows) - failed} proved, {failed} not proved")
     return 1 if failed else 0
+
+
+# ROWS
+def run_rows(rows, out, jobs, timeout, patterns):
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+        running = {pool.submit(run_mutant, row, out, timeout, patterns): row for row in rows}
+        for job in concurrent.futures.as_completed(running):
+            row = running[job]
+            result, seconds, reason = job.result()
+            print(f"{result:9} {row['id']} {row['unit']:16} {row['file']}:{row['line']:<5} {row['test']:44} "
+                  f"{seconds:6.1f} s  {reason}".rstrip(), flush=True)
+    return {running[job]["id"]: job.result() for job in running}
 
 
 # MAIN
@@ -160,7 +170,6 @@ def main():
     parser.add_argument("--table", default="dv/mutants/table.tsv")
     parser.add_argument("--scope", default="dv/mutants/ci.txt", help="units whose rows run, one a line")
     parser.add_argument("--all", action="store_true", help="run every row")
-    parser.add_argument("--id", action="append", default=[], help="run only this row, may repeat")
     parser.add_argument("--out", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=float, default=300.0, help="wall-clock limit of one run in seconds")
@@ -168,97 +177,45 @@ def main():
     parser.add_argument("--prove", action="store_true", help="prove the rows marked equivalent with eqy instead")
     arguments = parser.parse_args()
 
-    root = Path(__file__).resolve().parents[2]
-    out = (root / arguments.out).resolve()
-    patterns = {}
-    for name, variable in (("error", "SIM_ERROR_REGEX"), ("build", "SIM_BUILD_ERROR_REGEX")):
-        value = os.environ.get(variable, "").strip()
-        if not value:
-            fail(f"{variable} must be set (the Makefile takes it from tools/tools.mk)")
-        patterns[name] = re.compile(value)
-    try:
-        mutation_table = table.read(root / arguments.table)
-    except table.TableError as error:
-        fail(str(error))
-
-    # ROWS IN SCOPE
-    if arguments.id:
-        unknown = set(arguments.id) - {row.id for row in mutation_table.rows}
-        if unknown:
-            fail(f"no row {' '.join(sorted(unknown))}")
-        rows = [row for row in mutation_table.rows if row.id in arguments.id]
-    elif arguments.all:
-        rows = list(mutation_table.rows)
-    else:
-        scope_path = root / arguments.scope
-        if not scope_path.is_file():
+    table = ROOT / arguments.table
+    out = (ROOT / arguments.out).resolve()
+    rows = read_table(table)
+    waivers = [row["id"] for row in rows if row["waiver"] and not row["waiver"].startswith("equivalent")]
+    if not arguments.all:
+        if not (ROOT / arguments.scope).is_file():
             fail(f"no scope list {arguments.scope}")
-        units = set(scope_path.read_text().split())
-        rows = [row for row in mutation_table.rows if row.unit in units]
+        units = (ROOT / arguments.scope).read_text().split()
+        rows = [row for row in rows if row["unit"] in units]
     if not rows:
         fail("no row to run")
-
     if arguments.prove:
-        return prove_rows(root, out, rows, arguments.jobs, arguments.timeout)
-
-    waivers = [row for row in mutation_table.rows if row.waiver and not row.waiver.startswith("equivalent")]
+        return prove_rows(rows, out, arguments.jobs, arguments.timeout)
     if len(waivers) > MAX_WAIVERS:
-        fail(f"{len(waivers)} rows are waived, at most {MAX_WAIVERS} may be")
+        fail(f"{' '.join(waivers)} are waived, at most {MAX_WAIVERS} rows may be")
 
-    # RUN
-    # Every named test also runs on the unmutated RTL, because a kill means nothing if the test fails without the fault.
-    out.mkdir(parents=True, exist_ok=True)
-    baseline = {}
-    outcomes = {}
-    tests = sorted({row.test for row in rows})
-    print(f"mutants: {len(rows)} rows, {len(tests)} tests on the unmutated RTL, {arguments.jobs} jobs", flush=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, arguments.jobs)) as pool:
-        jobs = {}
-        for test in tests:
-            job = pool.submit(simulate, root, root, out / "baseline", test, arguments.timeout, patterns)
-            jobs[job] = ("baseline", test)
-        for row in rows:
-            job = pool.submit(mutate_and_run, root, out, row, arguments.timeout, patterns)
-            jobs[job] = ("row", row)
+    patterns = {}
+    for name, variable in (("error", "SIM_ERROR_REGEX"), ("build", "SIM_BUILD_ERROR_REGEX")):
+        if not os.environ.get(variable, "").strip():
+            fail(f"{variable} must be set, as the Makefile does")
+        patterns[name] = re.compile(os.environ[variable].strip())
 
-        for job in concurrent.futures.as_completed(jobs):
-            kind, item = jobs[job]
-            outcome = job.result()
-            if kind == "baseline":
-                baseline[item] = outcome
-                if outcome.result != "survived":
-                    print(f"error     {item} fails on the unmutated RTL: {outcome.reason}", flush=True)
-                continue
-            outcomes[item.id] = outcome
-            print(f"{outcome.result:9} {item.id} {item.unit:16} {item.file}:{item.line:<5} {item.test:44} "
-                  f"{outcome.seconds:6.1f} s  {outcome.reason}".rstrip(), flush=True)
-
-    for row in rows:
-        if baseline[row.test].result != "survived" and outcomes[row.id].result != "error":
-            outcomes[row.id] = Outcome("error", outcomes[row.id].seconds, "the test fails on the unmutated RTL",
-                                       outcomes[row.id].log)
+    # A kill means nothing if the test fails without the fault
+    tests = sorted({row["test"] for row in rows})
+    print(f"mutants: {len(tests)} tests on the unmutated RTL, then {len(rows)} rows, {arguments.jobs} jobs", flush=True)
+    baseline = run_tests(ROOT, out / "baseline", tests, arguments.jobs, arguments.timeout)
+    if baseline.returncode != 0:
+        print(baseline.stdout + baseline.stderr)
+        fail("a test of the table fails on the unmutated RTL")
+    outcomes = run_rows(rows, out, arguments.jobs, arguments.timeout, patterns)
 
     # RESULTS
-    counts = {}
-    lines = ["\t".join(["id", "unit", "file", "line", "class", "test", "result", "seconds", "reason", "log"])]
-    for row in rows:
-        outcome = outcomes[row.id]
-        shown = "waived" if outcome.result == "survived" and row.waiver else outcome.result
-        counts[shown] = counts.get(shown, 0) + 1
-        lines.append("\t".join([row.id, row.unit, row.file, str(row.line), row.klass, row.test, outcome.result,
-                                f"{outcome.seconds:.1f}", outcome.reason.replace("\t", " "), outcome.log]))
-    (out / "results.tsv").write_text("\n".join(lines) + "\n")
-
     if arguments.record:
-        for row in rows:
-            row.result = outcomes[row.id].result
-        table.write(mutation_table)
-
-    print(f"{counts.get('killed', 0)} killed, {counts.get('survived', 0)} survived, {counts.get('waived', 0)} waived")
-    others = [f"{counts[name]} {name}" for name in ("no-build", "time-out", "error") if counts.get(name)]
-    if others:
-        print(", ".join(others))
-    print(f"results in {os.path.relpath(out / 'results.tsv', root)}")
+        record(table, outcomes)
+    counts = collections.Counter("waived" if outcomes[row["id"]][0] == "survived" and row["waiver"]
+                                 else outcomes[row["id"]][0] for row in rows)
+    summary = [f"{counts[name]} {name}" for name in ("killed", "survived", "waived")]
+    summary += [f"{counts[name]} {name}" for name in ("no-build", "time-out", "error") if name in counts]
+    print(", ".join(summary))
     return 0 if set(counts) <= {"killed", "waived"} else 1
 
 
