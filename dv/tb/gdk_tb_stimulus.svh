@@ -207,12 +207,14 @@ class gdk_tb_stimulus;
     return crossing >= latency + 2 && restart.exists(crossing - latency - 2);
   endfunction
 
-  function bit [4:0] next_counter(int unsigned latency);
+  // The count is passed in, because Verilator 5.052 writes the result into aligned_counter before
+  // an early return reads it when the caller assigns the result to that member.
+  function bit [4:0] next_counter(int unsigned latency, bit [4:0] counter);
     if (restarts(latency)) return '0;
     for (int unsigned back = 2; back <= latency + 1; back++) begin
-      if (crossing >= back && restart.exists(crossing - back)) return aligned_counter + 5'd1;
+      if (crossing >= back && restart.exists(crossing - back)) return counter + 5'd1;
     end
-    if (crossing < 2 || !local_id.exists(crossing - 2)) return aligned_counter + 5'd1;
+    if (crossing < 2 || !local_id.exists(crossing - 2)) return counter + 5'd1;
     return local_id[crossing-2] - 5'(latency);
   endfunction
 
@@ -312,7 +314,7 @@ class gdk_tb_stimulus;
     end
     if (number >= 0 && history.exists(number)) data = history[number];
     if (aligner_model) begin
-      aligned_counter = next_counter(aligned_latency);
+      aligned_counter = next_counter(aligned_latency, aligned_counter);
       record_headers();
       unused = check_lanes(mismatch);
       if (!link_reset_now) judge_lanes(mismatch);
