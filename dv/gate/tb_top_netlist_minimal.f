@@ -1,0 +1,2 @@
++define+GDK_BUILD_MINIMAL
+-f dv/gate/tb_top_netlist.f
