@@ -9,12 +9,16 @@ SLOW_LIB        ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_std
 CELL_MODELS     ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
                    $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_udp.v
 
-GATE_NETLIST   ?= $(OUT)/synth-default/$(TOP).v
-GATE_BUILD     ?= $(OUT)/gate
-GATE_TEST      ?= profiles
-GATE_CROSSINGS ?= 200
-GATE_SEED      ?= 2
-GATE_THREADS   ?= 2
+GATE_NETLIST         ?= $(OUT)/synth-default/$(TOP).v
+GATE_MINIMAL_NETLIST ?= $(OUT)/synth-minimal/$(TOP).v
+GATE_BUILD           ?= $(OUT)/gate
+GATE_TEST            ?= profiles
+GATE_CROSSINGS       ?= 200
+GATE_SEED            ?= 2
+GATE_MODES_TEST      ?= mode_buffer_reset
+GATE_MODES_CROSSINGS ?= 200
+GATE_MODES_SEED      ?= 92
+GATE_THREADS         ?= 2
 
 EQ_UNITS_FILE ?= syn/layout/units.txt
 EQ_UNITS      ?=
@@ -23,18 +27,19 @@ EQ_BUILD      ?= $(OUT)/eqcheck
 EQ_BUDGET     ?= 3600
 EQ_THREADS    ?= 2
 
-.PHONY: gate-top gate-xstart pnr-equivalence pnr-equivalence-synth
+.PHONY: gate-top gate-xstart gate-modes gate-top-minimal gate-xstart-minimal pnr-equivalence pnr-equivalence-synth
 
 # TOP-LEVEL NETLIST
-# run_gate: name, file list, top, plusargs. The netlist runs in four states from x with the cell models.
+# run_gate: name, netlist, file list, top, seed, plusargs. The netlist runs in four states from x with the
+# cell models.
 define run_gate
-	@test -s $(GATE_NETLIST) || { echo "$(1): no netlist $(GATE_NETLIST), make synth writes it" >&2; exit 1; }
+	@test -s $(2) || { echo "$(1): FAIL, no netlist $(2), make synth or make synth-minimal writes it" >&2; exit 1; }
 	@rm -rf $(GATE_BUILD)/$(1)
 	@mkdir -p $(GATE_BUILD)/$(1)
-	@echo "$(1): $(3) $(4) on $(GATE_NETLIST), log in $(GATE_BUILD)/$(1)/sim.log"
+	@echo "$(1): $(4) $(6) on $(2), log in $(GATE_BUILD)/$(1)/sim.log"
 	@start=$$(date +%s); status=0; \
-	$(SIM) --threads 1 --build-threads $(GATE_THREADS) --cache $(GATE_BUILD)/$(1)/cache -f $(2) $(GATE_NETLIST) \
-	  $(CELL_MODELS) -nospecify --timescale 1ns/1ps --top $(3) --seed $(GATE_SEED) $(4) \
+	$(SIM) --threads 1 --build-threads $(GATE_THREADS) --cache $(GATE_BUILD)/$(1)/cache -f $(3) $(2) \
+	  $(CELL_MODELS) -nospecify --timescale 1ns/1ps --top $(4) --seed $(5) $(6) \
 	  > $(GATE_BUILD)/$(1)/sim.log 2>&1 || status=$$?; \
 	if [ $$status -ne 0 ] || grep -Eq '$(SIM_ERROR_REGEX)' $(GATE_BUILD)/$(1)/sim.log \
 	  || ! grep -q '^TEST PASSED' $(GATE_BUILD)/$(1)/sim.log; then \
@@ -44,11 +49,23 @@ define run_gate
 	echo "$(1): $$(grep -m 1 '^TEST PASSED' $(GATE_BUILD)/$(1)/sim.log) in $$(( $$(date +%s) - start )) s"
 endef
 
+# DEFAULT BUILD
 gate-top:
-	$(call run_gate,gate-top,dv/gate/tb_top_netlist.f,tb_top,+TEST=$(GATE_TEST) +CROSSINGS=$(GATE_CROSSINGS))
+	$(call run_gate,gate-top,$(GATE_NETLIST),dv/gate/tb_top_netlist.f,tb_top,$(GATE_SEED),+TEST=$(GATE_TEST) +CROSSINGS=$(GATE_CROSSINGS))
 
 gate-xstart:
-	$(call run_gate,gate-xstart,dv/gate/xstart.f,tb_gdk_xstart,)
+	$(call run_gate,gate-xstart,$(GATE_NETLIST),dv/gate/xstart.f,tb_gdk_xstart,$(GATE_SEED),)
+
+# Best choice, repeater and super trigger cell on the three modules, with buffer resets under saturated traffic
+gate-modes:
+	$(call run_gate,gate-modes,$(GATE_NETLIST),dv/gate/tb_top_netlist.f,tb_top,$(GATE_MODES_SEED),+TEST=$(GATE_MODES_TEST) +CROSSINGS=$(GATE_MODES_CROSSINGS))
+
+# MINIMAL BUILD
+gate-top-minimal:
+	$(call run_gate,gate-top-minimal,$(GATE_MINIMAL_NETLIST),dv/gate/tb_top_netlist_minimal.f,tb_top,$(GATE_SEED),+TEST=$(GATE_TEST) +CROSSINGS=$(GATE_CROSSINGS))
+
+gate-xstart-minimal:
+	$(call run_gate,gate-xstart-minimal,$(GATE_MINIMAL_NETLIST),dv/gate/xstart.f,tb_gdk_xstart,$(GATE_SEED),)
 
 # EQUIVALENCE OF THE LAID-OUT UNITS
 # Each line of the unit list names a unit, its top module and its file list. pnr-equivalence proves the routed
