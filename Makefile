@@ -208,13 +208,13 @@ unit_files = $(word 3,$(shell awk '$$1 == "$(1)"' $(LAYOUT)/units.txt))
 
 # With make -j N, N units are laid out at once.
 # After the layouts come the proofs and tests of the routed netlists, then the top-level netlist tests of the
-# full default build, which make synth writes.
+# full default and minimal builds, which make synth and make synth-minimal write.
 pnr:
 	@status=0; $(MAKE) --no-print-directory -k $(addprefix pnr-,$(LAYOUT_UNITS)) || status=1; \
 	$(LAYOUT_TABLE) $(LAYOUT_OUT) $(LAYOUT_UNITS) || status=1; \
 	$(MAKE) --no-print-directory -k pnr-equivalence tmr-check-routed tmr-gate-routed || status=1; \
-	$(MAKE) --no-print-directory synth || status=1; \
-	$(MAKE) --no-print-directory -k gate-top gate-xstart || status=1; \
+	$(MAKE) --no-print-directory -k synth synth-minimal || status=1; \
+	$(MAKE) --no-print-directory -k gate-top gate-modes gate-xstart gate-top-minimal gate-xstart-minimal || status=1; \
 	if [ $$status -ne 0 ]; then echo "pnr: FAIL"; else echo "pnr: every unit laid out, proved and tested"; fi; exit $$status
 
 $(addprefix pnr-,$(LAYOUT_UNITS)): pnr-%: $(LAYOUT)/units.txt $(LAYOUT)/config.mk $(LAYOUT)/units.mk $(LAYOUT)/constraints.sdc
