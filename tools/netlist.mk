@@ -16,7 +16,7 @@ GATE_TEST            ?= profiles
 GATE_CROSSINGS       ?= 200
 GATE_SEED            ?= 2
 GATE_MODES_TEST      ?= mode_buffer_reset
-GATE_MODES_CROSSINGS ?= 200
+GATE_MODES_CROSSINGS ?= 600
 GATE_MODES_SEED      ?= 92
 GATE_THREADS         ?= 2
 
