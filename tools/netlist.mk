@@ -15,9 +15,12 @@ GATE_BUILD           ?= $(OUT)/gate
 GATE_TEST            ?= profiles
 GATE_CROSSINGS       ?= 200
 GATE_SEED            ?= 2
-GATE_MODES_TEST      ?= mode_buffer_reset
+GATE_MODES_TEST      ?= mode_each
 GATE_MODES_CROSSINGS ?= 600
-GATE_MODES_SEED      ?= 92
+GATE_MODES_SEED      ?= 71
+GATE_RESET_TEST      ?= reset_chip
+GATE_RESET_CROSSINGS ?= 200
+GATE_RESET_SEED      ?= 18
 GATE_THREADS         ?= 2
 
 EQ_UNITS_FILE ?= syn/layout/units.txt
@@ -27,7 +30,7 @@ EQ_BUILD      ?= $(OUT)/eqcheck
 EQ_BUDGET     ?= 3600
 EQ_THREADS    ?= 2
 
-.PHONY: gate-top gate-xstart gate-modes gate-top-minimal gate-xstart-minimal pnr-equivalence pnr-equivalence-synth
+.PHONY: gate-top gate-xstart gate-modes gate-reset gate-top-minimal gate-xstart-minimal pnr-equivalence pnr-equivalence-synth
 
 # TOP-LEVEL NETLIST
 # run_gate: name, netlist, file list, top, seed, plusargs. The netlist runs in four states from x with the
@@ -56,9 +59,11 @@ gate-top:
 gate-xstart:
 	$(call run_gate,gate-xstart,$(GATE_NETLIST),dv/gate/xstart.f,tb_gdk_xstart,$(GATE_SEED),)
 
-# Best choice, repeater and super trigger cell on the three modules, with buffer resets under saturated traffic
 gate-modes:
 	$(call run_gate,gate-modes,$(GATE_NETLIST),dv/gate/tb_top_netlist.f,tb_top,$(GATE_MODES_SEED),+TEST=$(GATE_MODES_TEST) +CROSSINGS=$(GATE_MODES_CROSSINGS))
+
+gate-reset:
+	$(call run_gate,gate-reset,$(GATE_NETLIST),dv/gate/tb_top_netlist.f,tb_top,$(GATE_RESET_SEED),+TEST=$(GATE_RESET_TEST) +CROSSINGS=$(GATE_RESET_CROSSINGS))
 
 # MINIMAL BUILD
 gate-top-minimal:
