@@ -336,12 +336,16 @@ Target                     Netlist                                     Check
 ``tmr-gate``               register file synthesized alone             forced upsets are outvoted, repaired and counted
 ``tmr-gate-routed``        routed register file                        the same, one flop per target
 ``gate-top``               default build, ``make synth``               one top-level run checked by the reference model
+``gate-modes``             default build, ``make synth``               every mode on every module, checked by the model
+``gate-reset``             default build, ``make synth``               a chip reset under traffic, checked by the model
 ``gate-xstart``            default build, ``make synth``               known outputs after a reset from x
+``gate-top-minimal``       minimal build, ``make synth-minimal``       one top-level run checked by the reference model
+``gate-xstart-minimal``    minimal build, ``make synth-minimal``       known outputs after a reset from x
 ``pnr-equivalence``        routed netlist of every laid-out unit       equivalence with the unit's RTL
 ``pnr-equivalence-synth``  synthesized netlist of every laid-out unit  the same
 =========================  ==========================================  ====================================================
 
-The routed register file is ``build/pnr/regfile/final.v`` (``TMR_ROUTED``), and ``GATE_NETLIST`` names another netlist for ``gate-top`` and ``gate-xstart``.
+The routed register file is ``build/pnr/regfile/final.v`` (``TMR_ROUTED``). ``GATE_NETLIST`` names another netlist for the targets of the default build, and ``GATE_MINIMAL_NETLIST`` one for those of the minimal build. ``make pnr`` synthesizes both builds and runs all six top-level netlist targets after the layouts.
 
 Copy count
 ~~~~~~~~~~
@@ -355,15 +359,24 @@ Gate-level upsets
 
 ``dv/gate/tb_gdk_tmr_gate.sv`` is described with the triplicated registers in the architecture note. The routed register file is flat, so its copies have no ports. With ``GDK_FLAT_NETLIST`` the testbench upsets one flop of each target (gain 5 bit 3, gain 30 bit 11, threshold 47 bit 9, threshold 0 bit 21, mask 1 bit 40 and ``RptPeriod`` bit 0) by forcing its ``Q`` pin to the complement for one rising edge. The cells lie in module 0, because the routed register file holds the gains and thresholds of that module only. Bits that reset to one are stored inverted, so the flop is compared with the same flop of another copy rather than with the register value. The voted value, the repair and the upset counter are checked as in the hierarchical netlist.
 
-Top-level netlist test
-~~~~~~~~~~~~~~~~~~~~~~
+Top-level netlist tests
+~~~~~~~~~~~~~~~~~~~~~~~
 
-``gate-top`` runs ``tb_top`` on seed 2 with ``+TEST=profiles +CROSSINGS=200``, which brings the chip up over I2C and sends 40 crossings each of quiet, Poisson, burst, hot-channel and saturated traffic. The netlist of ``gdk_conc`` and the cell models replace the RTL, and the reference model checks every row as in the RTL runs. The file list ``dv/gate/tb_top_netlist.f`` sets ``GDK_NETLIST``, which drops the configuration parameter that the netlist does not have and the forced upsets that name RTL flops. A test that asks for an upset fails in that build.
+The netlist of ``gdk_conc`` and the cell models replace the RTL in ``tb_top``, and the reference model checks every row as in the RTL runs. The file list ``dv/gate/tb_top_netlist.f`` sets ``GDK_NETLIST``, which drops the configuration parameter that the netlist does not have and the forced upsets that name RTL flops. A test that asks for an upset fails in that build. ``dv/gate/tb_top_netlist_minimal.f`` adds ``GDK_BUILD_MINIMAL``, so the testbench and the model take the configuration of the minimal build.
+
+- ``gate-top`` runs seed 2 with ``+TEST=profiles +CROSSINGS=200``. It brings the chip up over I2C and sends 40 crossings each of quiet, Poisson, burst, hot-channel and saturated traffic, all in threshold mode.
+- ``gate-top-minimal`` runs the same test and seed on the netlist of the minimal build.
+- ``gate-modes`` runs seed 71 with ``+TEST=mode_each`` and its default of 600 crossings, on 12 output lanes with Poisson traffic of mean 8 on every module. Modules 0, 1 and 2 start in best-choice (N of 6), super-trigger-cell and repeater mode (k of 3), so the first round has three different modes in one crossing. Each of the four rounds of 150 crossings moves every module one mode on, with N of 7, 10 and 13, until every module has run in every mode. The test fails unless the model expected a packet of each mode from each module.
+- ``gate-reset`` runs seed 18 with ``+TEST=reset_chip +CROSSINGS=200``. After 60 crossings of saturated traffic ``rst_n`` falls with packets in the buffer and on the output lanes. While it is low the strobe and the lanes are idle, no row may leave and the I2C target must not acknowledge a read. The strobe, the lanes and I2C start again in the first cycle after the reset. The first accesses read the chip id and a threshold at its reset value, and the phase error counter must be 0. The chip is then configured again and runs 200 crossings of Poisson traffic.
+
+``mode_buffer_reset`` runs the three optional modes together with buffer resets, but on 4 output lanes its fixed-length packets keep the buffer full and nearly every packet is truncated. A fault planted in the repeater codes and one in the super-trigger-cell indices both passed it on the RTL, while ``mode_each`` failed on both. The modes and the reset therefore run as two tests. The counter, link and buffer resets are not run on a netlist.
 
 Start from x
 ~~~~~~~~~~~~
 
 ``dv/gate/tb_gdk_xstart.sv`` drives every input of ``gdk_conc`` to a known value and holds ``rst_n`` low from time zero, with no random initial state. At every falling edge of the 4 reset cycles and the 6 cycles after them, ``out_strobe`` and ``i2c_sda_low`` must be 0. The testbench then sends a strobe with the idle command in the first cycle of each of 40 crossings. ``out_strobe`` must be 1 in the first cycle of every crossing from crossing 2 on and 0 in every other cycle, every bit of ``out_word`` must be known in both cycles of those crossings, and every eighth row must carry a status word with sync ``0xBC``, count 62 and its index. The testbench also passes on the RTL.
+
+The first check falls after the first rising edge in reset. A flop that has lost its reset but loads a known value from ``D`` in that cycle therefore passes this test, as the ``out_strobe`` flop did in a faulty copy of the minimal netlist. ``gate-reset`` found the same fault in the default netlist, because the flop still sent a row after ``rst_n`` fell in mid-traffic.
 
 Equivalence of the laid-out units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -381,17 +394,22 @@ Checks of the checks
 
 Each check was run once on a faulty copy of its netlist, or of the RTL for the voter, under ``build/``, and each failed. None of these faults is kept in the repository.
 
-===================  ================================================================  ==============================
-Check                Fault in the copy                                                 Result
-===================  ================================================================  ==============================
-``tmr-check``        copy 2 of ``RptPeriod`` removed, its outputs tied to copy 0       fails on 8 bits
-``tmr-check``        the outputs of copy 1 of ``RptPeriod`` left unread                fails on 8 cells of the copy
-``tmr-gate``         the voter of every register replaced by copy 0 in the RTL         fails 40 of 199 checks
-``tmr-gate-routed``  one upset flop no longer refreshed (its ``D`` tied to its ``Q``)  fails 9 of 199 checks
-``gate-top``         bit 5 of ``out_word`` inverted                                    fails in row 0
-``gate-xstart``      the ``out_strobe`` flop without reset, holding its value          fails in the first reset cycle
-``pnr-equivalence``  one NAND2 of the timing unit replaced by a NOR2                   not equivalent (exit 1)
-===================  ================================================================  ==============================
+=======================  ================================================================  ==================================
+Check                    Fault in the copy                                                 Result
+=======================  ================================================================  ==================================
+``tmr-check``            copy 2 of ``RptPeriod`` removed, its outputs tied to copy 0       fails on 8 bits
+``tmr-check``            the outputs of copy 1 of ``RptPeriod`` left unread                fails on 8 cells of the copy
+``tmr-gate``             the voter of every register replaced by copy 0 in the RTL         fails 40 of 199 checks
+``tmr-gate-routed``      one upset flop no longer refreshed (its ``D`` tied to its ``Q``)  fails 9 of 199 checks
+``gate-top``             bit 5 of ``out_word`` inverted                                    fails in row 0
+``gate-top-minimal``     bit 5 of ``out_word`` inverted                                    fails in row 0
+``gate-modes``           bit 5 of the first code stage of the module 0 repeater held at    fails on the first repeater packet
+                         its value (its ``D`` tied to its ``Q``)                           of module 0 that is compared
+``gate-reset``           the ``out_strobe`` flop without reset, its ``D`` kept             fails on a row sent in reset
+``gate-xstart``          the ``out_strobe`` flop without reset, holding its value          fails in the first reset cycle
+``gate-xstart-minimal``  the ``out_strobe`` flop without reset, holding its value          fails in the first reset cycle
+``pnr-equivalence``      one NAND2 of the timing unit replaced by a NOR2                   not equivalent (exit 1)
+=======================  ================================================================  ==================================
 
 Results
 ~~~~~~~
@@ -405,8 +423,12 @@ Target                     Result                                               
 ``tmr-check-routed``       1933 of 1933 bits held by three distinct flops          11 s
 ``tmr-gate``               passed, 199 checks over 24 upsets                       24 s
 ``tmr-gate-routed``        passed, 199 checks over 24 upsets                       2 s
-``gate-top``               passed, 42,281 checks                                   2 min 44 s
-``gate-xstart``            passed, 171 checks                                      15 s
+``gate-top``               passed, 42,281 checks                                   2 min 21 s
+``gate-modes``             passed, 98,864 checks                                   4 min 23 s
+``gate-reset``             passed, 314,031 checks                                  3 min 26 s
+``gate-xstart``            passed, 171 checks                                      23 s
+``gate-top-minimal``       passed, 42,281 checks                                   1 min 4 s
+``gate-xstart-minimal``    passed, 171 checks                                      19 s
 ``pnr-equivalence``        13 of 13 routed units equivalent                        5 min 29 s
 ``pnr-equivalence-synth``  13 of 13 synthesized units equivalent                   4 min 36 s
 =========================  ======================================================  ==========
@@ -659,6 +681,6 @@ Known gaps
 - Every formal property is proved only to a bound of 11 to 14 cycles from reset. Neither the k-induction of properties 1 to 4 nor PDR on any property has closed within its time limit (see `Formal proofs`_).
 - No top-level test compares a link reset that changes ``D`` while the aligned crossing counter counts up after a counter reset. The aligner model covers the case, but it occurs only in the bring-up of ``counter_pair`` with ``D`` of 6, before the comparison starts.
 - The register file, the aligner and the buffer are laid out at reduced sizes (see Gandaki-CONC layout), so their routed netlists are proved and tested at those sizes only. The routed chip is proved only unit by unit, and no make target proves the synthesized chip as a whole.
-- The top-level netlist test is one run of one test. It runs without timing (``-nospecify``) and without forced upsets, and only on the default build.
+- The top-level netlist tests are four runs of three tests, ``profiles`` on both builds and ``mode_each`` and ``reset_chip`` on the default build. They run without timing (``-nospecify``) and without forced upsets. The only reset under traffic among them is the chip reset, and the minimal build runs no test of its own behaviour (the build register and the modes it lacks).
 - The packer, the allocator, the best-choice unit and the I2C target are proved with the x of their RTL as a don't-care. The x comes from reads past the end of an array and from a ``unique case`` without default, and the proof then says nothing about the values the netlist gives there.
 - The copy count does not check the voter, which only the gate-level upset test covers.
