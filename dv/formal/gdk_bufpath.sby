@@ -33,17 +33,17 @@ cover: smtbmc yices
 pdr: abc pdr
 
 [script]
-safety: read_slang -D FORMAL -G PROVE=7'b0001111 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
-safety_bounded: read_slang -D FORMAL -G PROVE=7'b0001111 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
-nodrop: read_slang -D FORMAL -D VALID_CONFIG -G PROVE=7'b1000000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
-order: read_slang -D FORMAL -G PROVE=7'b0010000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
-progress: read_slang -D FORMAL -G PROVE=7'b0100000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
-cover: read_slang -D FORMAL -G PROVE=7'b0000000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
-safety_pdr: read_slang -D FORMAL -G PROVE=7'b0001111 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
-safety_pdr_plain: read_slang -D FORMAL -G PROVE=7'b0001111 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
-order_pdr: read_slang -D FORMAL -G PROVE=7'b0010000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
-progress_pdr: read_slang -D FORMAL -G PROVE=7'b0100000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
-nodrop_pdr: read_slang -D FORMAL -D VALID_CONFIG -G PROVE=7'b1000000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+safety: read_slang -D FORMAL -G PROVE=7'b0001111 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+safety_bounded: read_slang -D FORMAL -G PROVE=7'b0001111 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+nodrop: read_slang -D FORMAL -D VALID_CONFIG -G PROVE=7'b1000000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+order: read_slang -D FORMAL -G PROVE=7'b0010000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+progress: read_slang -D FORMAL -G PROVE=7'b0100000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+cover: read_slang -D FORMAL -G PROVE=7'b0000000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+safety_pdr: read_slang -D FORMAL -G PROVE=7'b0001111 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+safety_pdr_plain: read_slang -D FORMAL -G PROVE=7'b0001111 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+order_pdr: read_slang -D FORMAL -G PROVE=7'b0010000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+progress_pdr: read_slang -D FORMAL -G PROVE=7'b0100000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+nodrop_pdr: read_slang -D FORMAL -D VALID_CONFIG -G PROVE=7'b1000000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
 prep -top gdk_bufpath_formal
 
 [files]
@@ -52,5 +52,6 @@ prep -top gdk_bufpath_formal
 ../../rtl/gdk_buffer.sv
 ../../rtl/gdk_alloc.sv
 ../../rtl/gdk_outfmt.sv
+gdk_bufpath_wrap.sv
 gdk_bufpath_check.sv
 gdk_bufpath_formal.sv

@@ -143,35 +143,9 @@ module gdk_bufpath_formal
   logic            [MaxOutLanes-1:0][WordW-1:0] out_word;
   logic                                        out_strobe;
 
-  gdk_alloc #(
+  gdk_bufpath_wrap #(
       .CFG(CFG)
-  ) u_alloc (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .tick        (tick),
-      .ctrl        (ctrl),
-      .flush       (flush),
-      .buffer_apply(buffer_apply),
-      .alloc_req   (alloc_req),
-      .alloc_rsp   (alloc_rsp),
-      .drain       (drain),
-      .status      (alloc_status)
-  );
-
-  gdk_buffer #(
-      .CFG(CFG)
-  ) u_buffer (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .buf_wr (buf_wr),
-      .rd_req (rd_req),
-      .rd_rsp (rd_rsp),
-      .discard(discard)
-  );
-
-  gdk_outfmt #(
-      .CFG(CFG)
-  ) u_outfmt (
+  ) u_bufpath (
       .clk         (clk),
       .rst_n       (rst_n),
       .tick        (tick),
@@ -179,13 +153,17 @@ module gdk_bufpath_formal
       .config_error(config_error),
       .overflow    (overflow),
       .unlocked    (unlocked),
+      .alloc_req   (alloc_req),
+      .alloc_rsp   (alloc_rsp),
+      .alloc_status(alloc_status),
+      .buf_wr      (buf_wr),
       .rd_req      (rd_req),
       .rd_rsp      (rd_rsp),
+      .drain       (drain),
       .discard     (discard),
       .flush       (flush),
       .buffer_apply(buffer_apply),
-      .drain       (drain),
-      .status      (fmt_status),
+      .fmt_status  (fmt_status),
       .out_word    (out_word),
       .out_strobe  (out_strobe)
   );
@@ -208,7 +186,7 @@ module gdk_bufpath_formal
       .discard      (discard),
       .out_word     (out_word),
       .out_strobe   (out_strobe),
-      .occupancy    (u_alloc.occupancy),
+      .occupancy    (u_bufpath.u_alloc.occupancy),
       .watch_request(watch_request),
       .watch_slot   (watch_slot),
       .watch_index  (watch_index)
@@ -259,13 +237,15 @@ module gdk_bufpath_formal
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_cell_bank
     for (genvar row = 0; row < Rows; row++) begin : g_cell_row
-      assign slot_word[row*Banks+bank] = u_buffer.g_bank[bank].u_bank.entry[row];
+      assign slot_word[row*Banks+bank] = u_bufpath.u_buffer.g_bank[bank].u_bank.entry[row];
     end
   end
 
-  assign head_address = address_t'(u_buffer.head_row * Banks + u_buffer.head_bank);
-  assign tail_address = address_t'(u_buffer.tail_row * Banks + u_buffer.tail_bank);
-  assign stored = u_buffer.stored;
+  assign head_address = address_t'(u_bufpath.u_buffer.head_row * Banks
+      + u_bufpath.u_buffer.head_bank);
+  assign tail_address = address_t'(u_bufpath.u_buffer.tail_row * Banks
+      + u_bufpath.u_buffer.tail_bank);
+  assign stored = u_bufpath.u_buffer.stored;
 
   // Words of each module in the buffer, and the packet chain from the head
   logic [MaxModules-1:0][StoredW-1:0] tag_count;
@@ -322,16 +302,19 @@ module gdk_bufpath_formal
       end
     end
     chain_ok = start_ok == '1;
-    if (stored_t'(u_outfmt.remaining) > stored || u_outfmt.remaining >= LenW'(CFG.max_words)) begin
+    if (stored_t'(u_bufpath.u_outfmt.remaining) > stored
+        || u_bufpath.u_outfmt.remaining >= LenW'(CFG.max_words)) begin
       chain_ok = 1'b0;
     end
     for (int step = 0; step < CFG.max_words; step++) begin
-      if (LenW'(step) < u_outfmt.remaining && slot_word[address_t'(head_address + address_t'(step))].sop) begin
+      if (LenW'(step) < u_bufpath.u_outfmt.remaining
+          && slot_word[address_t'(head_address + address_t'(step))].sop) begin
         chain_ok = 1'b0;
       end
     end
-    if (stored_t'(u_outfmt.remaining) < stored
-        && !slot_word[address_t'(head_address + address_t'(u_outfmt.remaining))].sop) begin
+    if (stored_t'(u_bufpath.u_outfmt.remaining) < stored
+        && !slot_word[address_t'(head_address
+            + address_t'(u_bufpath.u_outfmt.remaining))].sop) begin
       chain_ok = 1'b0;
     end
   end
@@ -340,10 +323,10 @@ module gdk_bufpath_formal
     pool_used = '0;
     for (int m = 0; m < CFG.modules; m++) begin
       if (ctrl.enable[m]) begin
-        pool_used = pool_used + u_alloc.pool_now[m];
+        pool_used = pool_used + u_bufpath.u_alloc.pool_now[m];
       end
     end
-    pool_size = val_t'(u_check.limit) - u_alloc.reserved_sum;
+    pool_size = val_t'(u_check.limit) - u_bufpath.u_alloc.reserved_sum;
 
     // the registered response shows the words at the head
     window_ok = rd_rsp.avail == ((stored >= stored_t'(CFG.out_lanes)) ?
@@ -373,7 +356,7 @@ module gdk_bufpath_formal
       last_phase = u_check.row_phase - 3'd1;
     end
     status_rows = (rows_done > 8'(last_phase)) ? ((rows_done - 8'd1 - 8'(last_phase)) >> 3) + 8'd1 : '0;
-    carried = 12'(rows_done) * 12'(u_alloc.lanes) - 12'(status_rows);
+    carried = 12'(rows_done) * 12'(u_bufpath.u_alloc.lanes) - 12'(status_rows);
     progress_ok = 12'(u_check.ahead) + carried < 12'(u_check.limit);
   end
 
@@ -382,20 +365,20 @@ module gdk_bufpath_formal
     // pipeline of the request, response and write
     s_request :
     assert property (@(posedge clk) disable iff (!rst_n)
-        u_alloc.stage_valid == request_q[0] && alloc_rsp.valid == request_q[1]
+        u_bufpath.u_alloc.stage_valid == request_q[0] && alloc_rsp.valid == request_q[1]
         && (!request_q[0] || !phase) && (!request_q[1] || phase)
         && (!write_valid[0] || !phase) && (!write_valid[1] || !phase));
     s_stage :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (!u_alloc.stage_valid || (u_alloc.stage_words == u_check.request_words
-            && u_alloc.stage_words[0] == LengthTable[request_count[0]]
-            && u_alloc.stage_words[1] == LengthTable[request_count[1]]))
-        && (!alloc_rsp.valid || (u_check.decided_words == u_alloc.stage_words
-            && u_alloc.stage_words[0] == LengthTable[request_count[0]]
-            && u_alloc.stage_words[1] == LengthTable[request_count[1]])));
+        (!u_bufpath.u_alloc.stage_valid || (u_bufpath.u_alloc.stage_words == u_check.request_words
+            && u_bufpath.u_alloc.stage_words[0] == LengthTable[request_count[0]]
+            && u_bufpath.u_alloc.stage_words[1] == LengthTable[request_count[1]]))
+        && (!alloc_rsp.valid || (u_check.decided_words == u_bufpath.u_alloc.stage_words
+            && u_bufpath.u_alloc.stage_words[0] == LengthTable[request_count[0]]
+            && u_bufpath.u_alloc.stage_words[1] == LengthTable[request_count[1]])));
     s_counts :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (!(u_alloc.stage_valid || alloc_rsp.valid)
+        (!(u_bufpath.u_alloc.stage_valid || alloc_rsp.valid)
             || (request_count[0] <= 4'(CFG.cells) && request_count[1] <= 4'(CFG.cells)))
         && (!write_valid[0] || write_count[0] <= 4'(CFG.cells))
         && (!write_valid[1] || write_count[1] <= 4'(CFG.cells)));
@@ -404,36 +387,44 @@ module gdk_bufpath_formal
         u_check.pending[0] == (write_valid[0] ? TallyW'(buf_wr.packet[0].len) : '0)
         && u_check.pending[1] == (write_valid[1] ? TallyW'(buf_wr.packet[1].len) : '0)
         && u_check.pending[2] == '0 && u_check.buffered[2] == '0 && u_check.unreported[2] == '0
-        && u_alloc.occupancy[2] == '0 && u_alloc.grant_start < ModuleW'(CFG.modules));
+        && u_bufpath.u_alloc.occupancy[2] == '0
+        && u_bufpath.u_alloc.grant_start < ModuleW'(CFG.modules));
 
     // active limits follow the settings
     s_limits :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !rst_q || apply_q || (u_alloc.limit_total == val_t'(u_check.limit)
-            && u_alloc.limit_reserved == u_alloc.reserved_sum
-            && u_alloc.limit_pool == val_t'(u_check.limit) - u_alloc.reserved_sum
-            && u_alloc.limit_pool_full == val_t'(u_check.limit) - u_alloc.reserved_sum
-                - u_alloc.pool_room
-            && u_alloc.limit_enable == u_check.enabled
-            && u_alloc.limit_cap[0] == val_t'(ctrl.cap[0])
-            && u_alloc.limit_cap[1] == val_t'(ctrl.cap[1])
-            && u_alloc.limit_cap_full[0] == val_t'(ctrl.cap[0]) - u_alloc.room
-            && u_alloc.limit_cap_full[1] == val_t'(ctrl.cap[1]) - u_alloc.room
-            && u_alloc.limit_reservation[0] == val_t'(ctrl.reservation[0])
-            && u_alloc.limit_reservation[1] == val_t'(ctrl.reservation[1])));
+        !rst_q || apply_q || (u_bufpath.u_alloc.limit_total == val_t'(u_check.limit)
+            && u_bufpath.u_alloc.limit_reserved == u_bufpath.u_alloc.reserved_sum
+            && u_bufpath.u_alloc.limit_pool
+                == val_t'(u_check.limit) - u_bufpath.u_alloc.reserved_sum
+            && u_bufpath.u_alloc.limit_pool_full
+                == val_t'(u_check.limit) - u_bufpath.u_alloc.reserved_sum
+                - u_bufpath.u_alloc.pool_room
+            && u_bufpath.u_alloc.limit_enable == u_check.enabled
+            && u_bufpath.u_alloc.limit_cap[0] == val_t'(ctrl.cap[0])
+            && u_bufpath.u_alloc.limit_cap[1] == val_t'(ctrl.cap[1])
+            && u_bufpath.u_alloc.limit_cap_full[0] == val_t'(ctrl.cap[0]) - u_bufpath.u_alloc.room
+            && u_bufpath.u_alloc.limit_cap_full[1] == val_t'(ctrl.cap[1]) - u_bufpath.u_alloc.room
+            && u_bufpath.u_alloc.limit_reservation[0] == val_t'(ctrl.reservation[0])
+            && u_bufpath.u_alloc.limit_reservation[1] == val_t'(ctrl.reservation[1])));
 
     // rows and formatter
     s_rows :
     assert property (@(posedge clk) disable iff (!rst_n)
-        u_outfmt.row_phase == u_check.row_phase && u_outfmt.compose == u_check.compose
-        && u_outfmt.status_row == u_check.status_row && u_check.compose == (rst_q && !phase)
+        u_bufpath.u_outfmt.row_phase == u_check.row_phase
+        && u_bufpath.u_outfmt.compose == u_check.compose
+        && u_bufpath.u_outfmt.status_row == u_check.status_row
+        && u_check.compose == (rst_q && !phase)
         && u_check.status_row == (u_check.row_phase == 3'd1)
-        && (!u_check.compose || u_outfmt.state == 2'd3
-            || (u_outfmt.row_lanes == u_alloc.lanes
-                && u_outfmt.slots == u_outfmt.row_lanes - LaneCountW'(u_outfmt.status_row)))
-        && (u_outfmt.state == 2'd0 || u_outfmt.state == 2'd1 || u_outfmt.remaining == '0)
-        && (u_outfmt.state == 2'd0 || (u_alloc.occupancy == '0 && u_alloc.grant_start == '0))
-        && (!u_check.compose || u_check.row_slots == u_outfmt.slots));
+        && (!u_check.compose || u_bufpath.u_outfmt.state == 2'd3
+            || (u_bufpath.u_outfmt.row_lanes == u_bufpath.u_alloc.lanes
+                && u_bufpath.u_outfmt.slots
+                    == u_bufpath.u_outfmt.row_lanes - LaneCountW'(u_bufpath.u_outfmt.status_row)))
+        && (u_bufpath.u_outfmt.state == 2'd0 || u_bufpath.u_outfmt.state == 2'd1
+            || u_bufpath.u_outfmt.remaining == '0)
+        && (u_bufpath.u_outfmt.state == 2'd0
+            || (u_bufpath.u_alloc.occupancy == '0 && u_bufpath.u_alloc.grant_start == '0))
+        && (!u_check.compose || u_check.row_slots == u_bufpath.u_outfmt.slots));
 
     // buffer pointers, words and response
     s_pointers :
@@ -447,7 +438,8 @@ module gdk_bufpath_formal
     assert property (@(posedge clk) disable iff (!rst_n) chain_ok);
     s_window :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !u_check.compose || u_outfmt.state == 2'd2 || u_outfmt.state == 2'd3 || window_ok);
+        !u_check.compose || u_bufpath.u_outfmt.state == 2'd2 || u_bufpath.u_outfmt.state == 2'd3
+        || window_ok);
 
     // pool use of the enabled modules within the pool
     s_pool :
@@ -457,10 +449,12 @@ module gdk_bufpath_formal
     // a disabled module holds nothing
     s_disabled :
     assert property (@(posedge clk) disable iff (!rst_n)
-        flush || ((u_check.enabled[0] || (u_alloc.occupancy[0] == '0 && u_check.buffered[0] == '0
-            && u_check.pending[0] == '0 && u_check.unreported[0] == '0))
-        && (u_check.enabled[1] || (u_alloc.occupancy[1] == '0 && u_check.buffered[1] == '0
-            && u_check.pending[1] == '0 && u_check.unreported[1] == '0))));
+        flush || ((u_check.enabled[0] || (u_bufpath.u_alloc.occupancy[0] == '0
+            && u_check.buffered[0] == '0 && u_check.pending[0] == '0
+            && u_check.unreported[0] == '0))
+        && (u_check.enabled[1] || (u_bufpath.u_alloc.occupancy[1] == '0
+            && u_check.buffered[1] == '0 && u_check.pending[1] == '0
+            && u_check.unreported[1] == '0))));
 
     // totals in flight
     s_in_flight :

@@ -50,35 +50,9 @@ module tb_gdk_bufpath;
   logic              [MaxOutLanes-1:0][WordW-1:0] out_word;
   logic                                           out_strobe;
 
-  gdk_alloc #(
+  gdk_bufpath_wrap #(
       .CFG(CFG)
-  ) u_alloc (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .tick        (tick),
-      .ctrl        (ctrl),
-      .flush       (flush),
-      .buffer_apply(buffer_apply),
-      .alloc_req   (alloc_req),
-      .alloc_rsp   (alloc_rsp),
-      .drain       (drain),
-      .status      (alloc_status)
-  );
-
-  gdk_buffer #(
-      .CFG(CFG)
-  ) u_buffer (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .buf_wr (buf_wr),
-      .rd_req (rd_req),
-      .rd_rsp (rd_rsp),
-      .discard(discard)
-  );
-
-  gdk_outfmt #(
-      .CFG(CFG)
-  ) u_outfmt (
+  ) u_bufpath (
       .clk         (clk),
       .rst_n       (rst_n),
       .tick        (tick),
@@ -86,13 +60,17 @@ module tb_gdk_bufpath;
       .config_error(config_error),
       .overflow    (overflow),
       .unlocked    (unlocked),
+      .alloc_req   (alloc_req),
+      .alloc_rsp   (alloc_rsp),
+      .alloc_status(alloc_status),
+      .buf_wr      (buf_wr),
       .rd_req      (rd_req),
       .rd_rsp      (rd_rsp),
+      .drain       (drain),
       .discard     (discard),
       .flush       (flush),
       .buffer_apply(buffer_apply),
-      .drain       (drain),
-      .status      (fmt_status),
+      .fmt_status  (fmt_status),
       .out_word    (out_word),
       .out_strobe  (out_strobe)
   );
@@ -125,7 +103,7 @@ module tb_gdk_bufpath;
       .discard      (discard),
       .out_word     (out_word),
       .out_strobe   (out_strobe),
-      .occupancy    (u_alloc.occupancy),
+      .occupancy    (u_bufpath.u_alloc.occupancy),
       .watch_request(watch_request),
       .watch_slot   (watch_slot),
       .watch_index  (watch_index)
