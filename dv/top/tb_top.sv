@@ -43,11 +43,14 @@ module tb_top;
   logic            watch_slot;
   logic [LenW-1:0] watch_index;
 
-  always @(negedge clk) begin
-    watch_request = $urandom_range(3, 0) == 0;
-    watch_slot    = 1'($urandom_range(1, 0));
-    watch_index   = LenW'($urandom_range(GDK_CFG_BUILD.max_words - 1, 0));
-  end
+  gdk_bufpath_watch #(
+      .CFG(GDK_CFG_BUILD)
+  ) u_bufpath_watch (
+      .clk          (clk),
+      .watch_request(watch_request),
+      .watch_slot   (watch_slot),
+      .watch_index  (watch_index)
+  );
 
   gdk_bufpath_check #(
       .CFG(GDK_CFG_BUILD)

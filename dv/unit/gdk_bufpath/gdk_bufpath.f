@@ -4,6 +4,7 @@ rtl/gdk_buffer.sv
 rtl/gdk_alloc.sv
 rtl/gdk_outfmt.sv
 dv/formal/gdk_bufpath_wrap.sv
+dv/formal/gdk_bufpath_watch.sv
 dv/formal/gdk_bufpath_check.sv
 dv/unit/gdk_bufpath/bufpath_model_pkg.sv
 dv/unit/gdk_bufpath/tb_gdk_bufpath.sv

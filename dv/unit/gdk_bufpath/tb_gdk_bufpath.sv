@@ -80,11 +80,14 @@ module tb_gdk_bufpath;
   logic            watch_slot;
   logic [LenW-1:0] watch_index;
 
-  always @(negedge clk) begin
-    watch_request = $urandom_range(3, 0) == 0;
-    watch_slot    = 1'($urandom_range(1, 0));
-    watch_index   = LenW'($urandom_range(CFG.max_words - 1, 0));
-  end
+  gdk_bufpath_watch #(
+      .CFG(CFG)
+  ) u_watch (
+      .clk          (clk),
+      .watch_request(watch_request),
+      .watch_slot   (watch_slot),
+      .watch_index  (watch_index)
+  );
 
   gdk_bufpath_check #(
       .CFG(CFG)
