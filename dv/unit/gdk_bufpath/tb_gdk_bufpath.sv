@@ -289,8 +289,9 @@ module tb_gdk_bufpath;
 
   // STIMULUS
   // Cycle c_j = FirstSample + 2j samples row j and launches crossing j. The
-  // request follows in c_j + 1, the response in c_j + 3, modules 0 and 1 are
-  // written in c_j + 5 and module 2 in c_j + 6.
+  // request comes in c_j + 2, a sample cycle as from the packer in the core, the
+  // response in c_j + 4, modules 0 and 1 are written in c_j + 5 and module 2 in
+  // c_j + 6.
   localparam int FirstSample = 4;
 
   int        cycle;
@@ -340,8 +341,8 @@ module tb_gdk_bufpath;
     end
 
     // request
-    if (offset >= 1 && offset % 2 == 1 && (offset - 1) / 2 < row_input.size()) begin
-      row = (offset - 1) / 2;
+    if (offset >= 2 && offset % 2 == 0 && (offset - 2) / 2 < row_input.size()) begin
+      row = (offset - 2) / 2;
       if (row_input[row].launched) begin
         alloc_req.valid = 1'b1;
         for (int m = 0; m < 3; m++) begin
@@ -351,8 +352,8 @@ module tb_gdk_bufpath;
     end
 
     // response
-    if (offset >= 3 && offset % 2 == 1) begin
-      row = (offset - 3) / 2;
+    if (offset >= 4 && offset % 2 == 0) begin
+      row = (offset - 4) / 2;
       if (row < row_input.size() && row_input[row].launched) begin
         decision_t seen;
         check(alloc_rsp.valid, $sformatf(
