@@ -50,35 +50,9 @@ module tb_gdk_bufpath;
   logic              [MaxOutLanes-1:0][WordW-1:0] out_word;
   logic                                           out_strobe;
 
-  gdk_alloc #(
+  gdk_bufpath_wrap #(
       .CFG(CFG)
-  ) u_alloc (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .tick        (tick),
-      .ctrl        (ctrl),
-      .flush       (flush),
-      .buffer_apply(buffer_apply),
-      .alloc_req   (alloc_req),
-      .alloc_rsp   (alloc_rsp),
-      .drain       (drain),
-      .status      (alloc_status)
-  );
-
-  gdk_buffer #(
-      .CFG(CFG)
-  ) u_buffer (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .buf_wr (buf_wr),
-      .rd_req (rd_req),
-      .rd_rsp (rd_rsp),
-      .discard(discard)
-  );
-
-  gdk_outfmt #(
-      .CFG(CFG)
-  ) u_outfmt (
+  ) u_bufpath (
       .clk         (clk),
       .rst_n       (rst_n),
       .tick        (tick),
@@ -86,13 +60,17 @@ module tb_gdk_bufpath;
       .config_error(config_error),
       .overflow    (overflow),
       .unlocked    (unlocked),
+      .alloc_req   (alloc_req),
+      .alloc_rsp   (alloc_rsp),
+      .alloc_status(alloc_status),
+      .buf_wr      (buf_wr),
       .rd_req      (rd_req),
       .rd_rsp      (rd_rsp),
+      .drain       (drain),
       .discard     (discard),
       .flush       (flush),
       .buffer_apply(buffer_apply),
-      .drain       (drain),
-      .status      (fmt_status),
+      .fmt_status  (fmt_status),
       .out_word    (out_word),
       .out_strobe  (out_strobe)
   );
@@ -102,11 +80,14 @@ module tb_gdk_bufpath;
   logic            watch_slot;
   logic [LenW-1:0] watch_index;
 
-  always @(negedge clk) begin
-    watch_request = $urandom_range(3, 0) == 0;
-    watch_slot    = 1'($urandom_range(1, 0));
-    watch_index   = LenW'($urandom_range(CFG.max_words - 1, 0));
-  end
+  gdk_bufpath_watch #(
+      .CFG(CFG)
+  ) u_watch (
+      .clk          (clk),
+      .watch_request(watch_request),
+      .watch_slot   (watch_slot),
+      .watch_index  (watch_index)
+  );
 
   gdk_bufpath_check #(
       .CFG(CFG)
@@ -125,7 +106,7 @@ module tb_gdk_bufpath;
       .discard      (discard),
       .out_word     (out_word),
       .out_strobe   (out_strobe),
-      .occupancy    (u_alloc.occupancy),
+      .occupancy    (u_bufpath.u_alloc.occupancy),
       .watch_request(watch_request),
       .watch_slot   (watch_slot),
       .watch_index  (watch_index)
@@ -308,8 +289,9 @@ module tb_gdk_bufpath;
 
   // STIMULUS
   // Cycle c_j = FirstSample + 2j samples row j and launches crossing j. The
-  // request follows in c_j + 1, the response in c_j + 3, modules 0 and 1 are
-  // written in c_j + 5 and module 2 in c_j + 6.
+  // request comes in c_j + 2, a sample cycle as from the packer in the core, the
+  // response in c_j + 4, modules 0 and 1 are written in c_j + 5 and module 2 in
+  // c_j + 6.
   localparam int FirstSample = 4;
 
   int        cycle;
@@ -359,8 +341,8 @@ module tb_gdk_bufpath;
     end
 
     // request
-    if (offset >= 1 && offset % 2 == 1 && (offset - 1) / 2 < row_input.size()) begin
-      row = (offset - 1) / 2;
+    if (offset >= 2 && offset % 2 == 0 && (offset - 2) / 2 < row_input.size()) begin
+      row = (offset - 2) / 2;
       if (row_input[row].launched) begin
         alloc_req.valid = 1'b1;
         for (int m = 0; m < 3; m++) begin
@@ -370,8 +352,8 @@ module tb_gdk_bufpath;
     end
 
     // response
-    if (offset >= 3 && offset % 2 == 1) begin
-      row = (offset - 3) / 2;
+    if (offset >= 4 && offset % 2 == 0) begin
+      row = (offset - 4) / 2;
       if (row < row_input.size() && row_input[row].launched) begin
         decision_t seen;
         check(alloc_rsp.valid, $sformatf(
