@@ -21,6 +21,8 @@ GATE_MODES_SEED      ?= 71
 GATE_RESET_TEST      ?= reset_chip
 GATE_RESET_CROSSINGS ?= 200
 GATE_RESET_SEED      ?= 18
+GATE_MINIMAL_TEST    ?= mode_minimal
+GATE_MINIMAL_SEED    ?= 88
 GATE_THREADS         ?= 2
 
 EQ_UNITS_FILE ?= syn/layout/units.txt
@@ -30,7 +32,7 @@ EQ_BUILD      ?= $(OUT)/eqcheck
 EQ_BUDGET     ?= 3600
 EQ_THREADS    ?= 2
 
-.PHONY: gate-top gate-xstart gate-modes gate-reset gate-top-minimal gate-xstart-minimal pnr-equivalence pnr-equivalence-synth
+.PHONY: gate-top gate-xstart gate-modes gate-reset gate-top-minimal gate-modes-minimal gate-xstart-minimal pnr-equivalence pnr-equivalence-synth
 
 # TOP-LEVEL NETLIST
 # run_gate: name, netlist, file list, top, seed, plusargs. The netlist runs in four states from x with the
@@ -68,6 +70,9 @@ gate-reset:
 # MINIMAL BUILD
 gate-top-minimal:
 	$(call run_gate,gate-top-minimal,$(GATE_MINIMAL_NETLIST),dv/gate/tb_top_netlist_minimal.f,tb_top,$(GATE_SEED),+TEST=$(GATE_TEST) +CROSSINGS=$(GATE_CROSSINGS))
+
+gate-modes-minimal:
+	$(call run_gate,gate-modes-minimal,$(GATE_MINIMAL_NETLIST),dv/gate/tb_top_netlist_minimal.f,tb_top,$(GATE_MINIMAL_SEED),+TEST=$(GATE_MINIMAL_TEST))
 
 gate-xstart-minimal:
 	$(call run_gate,gate-xstart-minimal,$(GATE_MINIMAL_NETLIST),dv/gate/xstart.f,tb_gdk_xstart,$(GATE_SEED),)
