@@ -340,6 +340,7 @@ Target                     Netlist                                     Check
 ``gate-reset``             default build, ``make synth``               a chip reset under traffic, checked by the model
 ``gate-xstart``            default build, ``make synth``               known outputs after a reset from x
 ``gate-top-minimal``       minimal build, ``make synth-minimal``       one top-level run checked by the reference model
+``gate-modes-minimal``     minimal build, ``make synth-minimal``       build register and modes that are not built
 ``gate-xstart-minimal``    minimal build, ``make synth-minimal``       known outputs after a reset from x
 ``pnr-equivalence``        routed netlist of every laid-out unit       equivalence with the unit's RTL
 ``pnr-equivalence-synth``  synthesized netlist of every laid-out unit  the same
@@ -366,6 +367,7 @@ The netlist of ``gdk_conc`` and the cell models replace the RTL in ``tb_top``, a
 
 - ``gate-top`` runs seed 2 with ``+TEST=profiles +CROSSINGS=200``. It brings the chip up over I2C and sends 40 crossings each of quiet, Poisson, burst, hot-channel and saturated traffic, all in threshold mode.
 - ``gate-top-minimal`` runs the same test and seed on the netlist of the minimal build.
+- ``gate-modes-minimal`` runs seed 88 with ``+TEST=mode_minimal`` on the netlist of the minimal build. It reads the build register, asks for the three modes that are not built, and checks the configuration error and the threshold packets that replace them under Poisson and saturated traffic.
 - ``gate-modes`` runs seed 71 with ``+TEST=mode_each`` and its default of 600 crossings, on 12 output lanes with Poisson traffic of mean 8 on every module. Modules 0, 1 and 2 start in best-choice (N of 6), super-trigger-cell and repeater mode (k of 3), so the first round has three different modes in one crossing. Each of the four rounds of 150 crossings moves every module one mode on, with N of 7, 10 and 13, until every module has run in every mode. The test fails unless the model expected a packet of each mode from each module.
 - ``gate-reset`` runs seed 18 with ``+TEST=reset_chip +CROSSINGS=200``. After 60 crossings of saturated traffic ``rst_n`` falls with packets in the buffer and on the output lanes. While it is low the strobe and the lanes are idle, no row may leave and the I2C target must not acknowledge a read. The strobe, the lanes and I2C start again in the first cycle after the reset. The first accesses read the chip id and a threshold at its reset value, and the phase error counter must be 0. The chip is then configured again and runs 200 crossings of Poisson traffic.
 
