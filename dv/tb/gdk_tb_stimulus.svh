@@ -73,7 +73,10 @@ class gdk_tb_stimulus;
   int unsigned lane_latency[36];  // taken at the last lock
   int unsigned lane_delay[36];
   int unsigned lane_up_from[36];  // first aligned crossing that may use the lane
-  bit [3:0] header_seen[36][32];  // by local crossing mod 32
+  bit [31:0] word_seen[36][32];  // by local crossing mod 32
+  int unsigned offset_count[36][32];  // good headers by offset while searching
+  int unsigned lane_offset[36];
+  bit [3:0] header_seen[36][32];  // at the lane's offset, by local crossing mod 32
   bit header_kept[36][32];  // header judged good by the locked lane
   bit [4:0] local_id[int unsigned];  // by local crossing
   bit [4:0] aligned_counter;
@@ -110,6 +113,7 @@ class gdk_tb_stimulus;
     aligned_row.delete();
     local_id.delete();
     drop_lanes();
+    word_seen = '{default: '0};
     header_seen = '{default: '0};
     header_kept = '{default: '0};
     aligned_counter = '0;
@@ -221,14 +225,21 @@ class gdk_tb_stimulus;
       lane_locked[i] = 1'b0;
       lane_count[i] = 0;
       lane_up_from[i] = '1;
+      lane_offset[i] = 0;
+      foreach (offset_count[i][o]) offset_count[i][o] = 0;
     end
   endfunction
 
-  // Lane words of this crossing at offset 0, every lane word arriving whole
+  function bit [31:0] candidate(int unsigned lane_index, int unsigned number, int unsigned offset);
+    bit [63:0] pair = {word_seen[lane_index][(number+31)%32], word_seen[lane_index][number%32]};
+    return 32'(pair >> offset);
+  endfunction
+
+  // Lane words of this crossing, every lane word arriving whole
   function void record_headers();
     foreach (lane[i]) begin
-      bit [31:0] word = sender_word(i, int'(crossing) - int'(lane[i].latency));
-      header_seen[i][crossing%32] = word[31:28];
+      word_seen[i][crossing%32] = sender_word(i, int'(crossing) - int'(lane[i].latency));
+      header_seen[i][crossing%32] = candidate(i, crossing, lane_offset[i]) >> 28;
       header_kept[i][crossing%32] = 1'b0;
     end
   endfunction
@@ -274,10 +285,25 @@ class gdk_tb_stimulus;
           lane_locked[i] = 1'b0;
           lane_count[i] = 0;
           lane_up_from[i] = '1;
+          foreach (offset_count[i][o]) offset_count[i][o] = 0;
         end
       end else begin
-        lane_count[i] = stepped ? lane_count[i] + 1 : 0;
-        if (lane_count[i] >= good_needed && local_id.exists(words)) begin
+        int found = -1;
+
+        // Every offset is searched, and the lowest that reaches LockGood wins. Whole lane words
+        // lock at offset 0 unless a counter reset restarted its count while another stepped.
+        for (int o = 0; o < 32; o++) begin
+          bit [3:0] latest = candidate(i, words, o) >> 28;
+          bit [3:0] previous = candidate(i, words - 1, o) >> 28;
+          offset_count[i][o] = (latest == previous + 4'd1) ? offset_count[i][o] + 1 : 0;
+          if (found < 0 && offset_count[i][o] >= good_needed) found = o;
+        end
+        if (found >= 0 && local_id.exists(words)) begin
+          lane_offset[i] = found;
+          header_seen[i][words%32] = candidate(i, words, found) >> 28;
+          header_seen[i][crossing%32] = candidate(i, crossing, found) >> 28;
+          header = header_seen[i][words%32];
+          foreach (offset_count[i][o]) offset_count[i][o] = 0;
           lane_latency[i] = 4'(local_id[words] - 5'(header));
           lane_delay[i] = (reference_latency - lane_latency[i]) & 15;
           lane_locked[i] = 1'b1;
@@ -319,8 +345,25 @@ class gdk_tb_stimulus;
     end
     if (data != null) begin
       gdk_tb_crossing view = data;
-      if (data.aligned || unused != 0 || (aligner_model && aligned_counter != data.xid)) begin
+      bit [35:0] moved = '0;  // used lanes whose cells are not those of the sender crossing
+      if (aligner_model) begin
+        foreach (lane[i]) begin
+          moved[i] = !unused[i] && (lane_offset[i] != 0 ||
+                     int'(crossing) - 2 - int'(lane_delay[i] + lane[i].latency) != number);
+        end
+      end
+      if (data.aligned || unused != 0 || moved != 0 ||
+          (aligner_model && aligned_counter != data.xid)) begin
         view = data.copy();
+      end
+
+      // A lane locked across a counter reset or at another offset can pass the check with
+      // words of another sender crossing, and its cells are then taken from those words.
+      foreach (lane[i]) begin
+        if (moved[i]) begin
+          bit [31:0] word = candidate(i, crossing - 2 - lane_delay[i], lane_offset[i]);
+          for (int c = 0; c < 4; c++) view.code[i/12][4*(i%12)+c] = word[27-7*c-:7];
+        end
       end
       view.aligned = 1'b1;
       view.mode = mode;
