@@ -230,6 +230,16 @@ Test                   What it covers                                           
 ``relock_exact``       The ``relock_burst`` case with the aligner model and ``LockBad`` of 2, so   Lane relock in a burst
                        every packet of module 0 is compared through the loss of lock and the
                        relock, together with ``LockLoss[0]`` and ``Relock[0]``.
+``count_link``         Link resets that raise and lower ``D`` between ``+LOW`` and ``+HIGH`` act   Link reset that changes ``D``
+                       in the first, a middle and the last crossing of the count-up after a        during the count-up after a
+                       counter reset, under Poisson or burst traffic (``+BURST``). The pairs are   counter reset
+                       3 and 7, 4 and 6, 5 and 7, 3 and 5, and 7 and 11, with pin latencies from
+                       ``+LOW`` - 3 to ``+LOW``, ``LockGood`` of 3 and ``LockBad`` of 2 in one
+                       run each. In the runs with ``+LOW`` of 5 and 7 some lanes relock within
+                       their latency of the counter reset, so they measure it across the reset,
+                       mismatch and lose lock again. Every packet is compared, the crossing ids
+                       are checked once more by the rule for this case, and ``LaneLock``,
+                       ``XidMismatch`` and ``LockLoss[m]`` must follow the aligner model.
 =====================  ==========================================================================  ===============================
 
 Targets

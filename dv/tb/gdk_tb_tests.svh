@@ -812,7 +812,7 @@ class gdk_tb_tests;
           "mode_change", "mode_truncation", "mode_buffer_reset", "mode_invalid", "mode_minimal",
           "mode_spread", "mode_cell_write", "target_latency_modes":
       modes.run(name);
-      "repeater_link", "counter_pair", "relock_exact": release_tests.run(name);
+      "repeater_link", "counter_pair", "relock_exact", "count_link": release_tests.run(name);
       default: $fatal(1, "unknown test %s", name);
     endcase
     env.drain();

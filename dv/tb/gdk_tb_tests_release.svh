@@ -310,11 +310,165 @@ class gdk_tb_release_tests;
     check_log_complete();
   endtask
 
+  // LaneLock against the lanes the aligner model has locked in range
+  task check_lane_lock(string when);
+    longint unsigned value;
+    bit [35:0] expected = '0;
+    string lanes = "";
+    foreach (env.stimulus.lane[i]) begin
+      expected[i] = env.stimulus.lane_locked[i] && env.stimulus.lane_delay[i] <= 7;
+      lanes = {lanes, $sformatf(" %0d:%0s%0d/%0d", i, env.stimulus.lane_locked[i] ? "" : "-",
+                                env.stimulus.lane_latency[i], env.stimulus.lane_delay[i])};
+    end
+    env.registers.read(gdk_pkg::RegLaneLock, 5, value);
+    env.check(36'(value) == expected, $sformatf(
+              "LaneLock %09h %s, the aligner model has %09h, lane:latency/delay%s", 36'(value),
+              when, expected, lanes));
+  endtask
+
+  // LINK RESET WHILE THE COUNTER COUNTS UP
+  // D moves between +LOW and +HIGH by link resets that act in the first, a middle and the last
+  // crossing of the count-up after a counter reset. The aligned crossings are compared against
+  // both models, and the crossing ids are checked once more by the rule for this case.
+  task count_link();
+    gdk_tb_config settings = tests.standard();
+    int unsigned low = tests.plusarg("LOW", 3);
+    int unsigned high = tests.plusarg("HIGH", 7);
+    int unsigned widest = tests.plusarg("WIDEST", 4);
+    int unsigned latency_now;
+    int unsigned counter_at[$];  // crossing of each counter reset in a case
+    int unsigned link_at[$];
+    int unsigned old_latency[$];
+    int unsigned new_latency_of[$];
+    bit [4:0] xid_at[int unsigned];  // module 0 by aligned crossing
+    int unsigned sender_at[int unsigned];
+    longint unsigned value;
+    longint unsigned mismatch_start;
+    longint unsigned loss_start[3];
+    int unsigned model_mismatches;
+    int unsigned model_losses[3];
+
+    settings.ref_latency = low;
+    settings.lock_good = tests.plusarg("LOCKGOOD", 4);
+    settings.lock_bad = tests.plusarg("LOCKBAD", 4);
+    foreach (env.stimulus.lane[i]) begin
+      env.stimulus.lane[i].latency = low + 1 - widest + i % widest;
+      env.stimulus.lane[i].phase = (i / widest) % 2;
+    end
+    model_aligner(settings);
+    tests.bring_up(settings);
+    latency_now = low;
+
+    read_counter(gdk_pkg::RegXidMismatch, mismatch_start);
+    model_mismatches = env.stimulus.mismatches;
+    for (int m = 0; m < 3; m++) begin
+      read_counter(module_counter(m, gdk_pkg::ModCntLockLoss), loss_start[m]);
+      model_losses[m] = env.stimulus.losses[m];
+    end
+
+    if ($test$plusargs("BURST")) begin
+      env.generator.burst_length = 30;
+      env.generator.burst_gap = 20;
+      env.generator.set_profile(PROFILE_BURST);
+    end else begin
+      env.generator.mean = '{5.0, 3.0, 8.0};
+      env.generator.set_profile(PROFILE_POISSON);
+    end
+    env.crossings(20);
+
+    // Raise, then lower, at each place in the count-up
+    for (int place = 0; place < 3; place++) begin
+      for (int raise = 1; raise >= 0; raise--) begin
+        int unsigned next = raise ? high : low;
+        int unsigned offset = (place == 0) ? 1 : (place == 1) ? (latency_now + 1) / 2 : latency_now;
+        env.registers.write(gdk_pkg::RegRefLatency, next, 1);
+        env.chip.ref_latency = next;
+        env.crossings(2);
+        counter_at.push_back(env.stimulus.crossing + 2);
+        link_at.push_back(env.stimulus.crossing + 2 + offset);
+        old_latency.push_back(latency_now);
+        new_latency_of.push_back(next);
+        env.stimulus.send(4'h1);
+        env.stimulus.send(4'h3, 1 + offset);
+        $display("counter reset in crossing %0d, link reset in %0d changes D from %0d to %0d",
+                 counter_at[$], link_at[$], latency_now, next);
+        latency_now = next;
+        env.crossings(60);
+        check_lane_lock($sformatf("in crossing %0d after the link reset in %0d",
+                                  env.stimulus.crossing, link_at[$]));
+      end
+    end
+    env.generator.set_profile(PROFILE_QUIET);
+    env.crossings(60);
+
+    // Lane counters against the aligner model
+    read_counter(gdk_pkg::RegXidMismatch, value);
+    model_mismatches = env.stimulus.mismatches - model_mismatches;
+    env.check(value - mismatch_start == model_mismatches, $sformatf(
+              "XidMismatch grew by %0d, expected %0d", value - mismatch_start, model_mismatches));
+    for (int m = 0; m < 3; m++) begin
+      model_losses[m] = env.stimulus.losses[m] - model_losses[m];
+      read_counter(module_counter(m, gdk_pkg::ModCntLockLoss), value);
+      env.check(value - loss_start[m] == model_losses[m], $sformatf(
+                "module %0d LockLoss grew by %0d, expected %0d", m, value - loss_start[m],
+                model_losses[m]));
+    end
+    $display("count-up link resets: D %0d and %0d, LockGood=%0d LockBad=%0d, %0d lane mismatches, %0d/%0d/%0d lanes lost lock",
+             low, high, settings.lock_good, settings.lock_bad, model_mismatches, model_losses[0],
+             model_losses[1], model_losses[2]);
+
+    foreach (env.scoreboard.log_packet[i]) begin
+      gdk_tb_packet seen = env.scoreboard.log_packet[i];
+      if (seen.module_index != 0) continue;
+      xid_at[env.scoreboard.log_row[i] - 4] = seen.xid;
+      sender_at[env.scoreboard.log_row[i] - 4] = seen.crossing;
+    end
+
+    // Each case by the rule for a link reset in the count-up. The old D holds up to the crossing
+    // aligned in z + 1. The counter counts up from y + 2 to the restart in y + D_new + 2 if that is
+    // z + 2 or later, and the ids are those of the sender crossings from there, or from z + 2.
+    foreach (counter_at[c]) begin
+      int unsigned y = counter_at[c];
+      int unsigned z = link_at[c];
+      int unsigned restart = y + new_latency_of[c] + 2;
+      bit restarts = restart >= z + 2;
+      int unsigned exact = restarts ? restart : z + 2;
+      int unsigned checked = 0;
+      for (int unsigned a = y + 1; a < exact + 20; a++) begin
+        int unsigned latency = (a <= z + 1) ? old_latency[c] : new_latency_of[c];
+        if (!xid_at.exists(a) || !xid_at.exists(a - 1)) begin
+          env.check(1'b0, $sformatf("case %0d: no packet of module 0 aligned in %0d", c, a));
+          continue;
+        end
+        checked++;
+        env.check(sender_at[a] == a - latency - 2, $sformatf(
+                  "case %0d: crossing aligned in %0d carries sender crossing %0d, D of %0d gives %0d",
+                  c, a, sender_at[a], latency, a - latency - 2));
+        if (a >= y + 2 && a < exact) begin
+          env.check(xid_at[a] == xid_at[a-1] + 5'd1, $sformatf(
+                    "case %0d: crossing id %0d aligned in %0d after %0d, expected a count-up",
+                    c, xid_at[a], a, xid_at[a-1]));
+        end else if (a >= exact) begin
+          env.check(xid_at[a] == 5'(sender_at[a] - y), $sformatf(
+                    "case %0d: crossing id %0d aligned in %0d, sender crossing %0d after the counter reset in %0d",
+                    c, xid_at[a], a, sender_at[a], y));
+        end
+      end
+      $display("case %0d: counter reset %0d, link reset %0d, D %0d to %0d, %s in %0d, %0d crossings checked",
+               c, y, z, old_latency[c], new_latency_of[c], restarts ? "restart" : "sender ids",
+               exact, checked);
+      if (restarts) env.check(xid_at.exists(restart) && xid_at[restart] == 0, $sformatf(
+                              "case %0d: no crossing id 0 aligned in %0d", c, restart));
+    end
+    check_log_complete();
+  endtask
+
   task run(string name);
     case (name)
       "repeater_link": repeater_link();
       "counter_pair": counter_pair();
       "relock_exact": relock_exact();
+      "count_link": count_link();
       default: $fatal(1, "unknown release test %s", name);
     endcase
   endtask
