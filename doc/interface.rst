@@ -132,6 +132,8 @@ A searching lane counts consecutive good headers at each offset. It locks when t
 
 A locked lane looks only at its own offset and judges the words of crossing ``n`` at the start of crossing ``n + 1``. They add one bad event when their header is not good, and one more when the lane had a crossing-id mismatch in the crossing aligned in ``n + 1``. That check is made during crossing ``n``, so its outcome is known when the words of crossing ``n`` are judged. Words without an event return the count to 0. When the count reaches ``LockBad`` the lane loses lock on the words of crossing ``n``, and it searches again from the words of crossing ``n + 1`` with all offset counts at 0. A value of 0 in ``LockGood`` or ``LockBad`` acts as 1.
 
+A searching lane neither counts nor locks on the words of crossing ``x`` when a counter reset acted in any of the crossings ``x - 15`` to ``x``, and its offset counts are 0 after those words. Words sent before the reset can arrive until crossing ``y + λ - 1``, and a lock on them would measure the latency across the step, so a lane that searches during a counter reset in crossing ``y`` locks on the words of crossing ``y + 15 + LockGood`` at the earliest.
+
 Latency and delay
 ~~~~~~~~~~~~~~~~~
 
@@ -174,7 +176,7 @@ Link reset
 
 Let a link reset act in crossing ``y``. All lanes drop their lock, offset, latency, delay and offset counts, and no loss of lock is counted. The new ``D`` is taken from ``RefLatency`` as given in `When a write applies`_, and `Packet crossing id`_ gives the crossings that use it. The crossing aligned in crossing ``y + 1`` and all later ones have zero cells and the error flag on a lane until that lane has relocked. A clean lane locks on the words of crossing ``y + LockGood - 1``, unless a lower offset happens to step as often.
 
-A counter reset does not touch the lanes. After a counter reset in crossing ``y`` a locked lane also takes a header of 0 as good in the words of crossing ``y + λ``, provided the words it needs were received. A searching lane has no such exception, and its good-header count may restart. Note that a lane that locks within ``λ`` crossings after a counter reset measures its latency across the step. Its words then mismatch, and it relocks with the right latency after ``LockBad`` crossings.
+A counter reset does not touch the lanes. After a counter reset in crossing ``y`` a locked lane also takes a header of 0 as good in the words of crossing ``y + λ``, provided the words it needs were received. A searching lane has no such exception, and it neither counts nor locks until the counter reset is 16 crossings old (see `Lock and loss of lock`_).
 
 Snapshot
 ~~~~~~~~

@@ -158,6 +158,8 @@ module gdk_lane_align
   logic        [      RunW:0] bad_sum;
   logic                       lock_now;
   logic                       loss_now;
+  logic                       reset_recent;
+  logic                       counting;
 
   // The delay is D - (xid - header), summed as (D - xid) + header to keep one adder
   // behind the offset select.
@@ -169,6 +171,11 @@ module gdk_lane_align
   assign header_good = good[offset] || restart_step;
   assign bad_events = {1'b0, !header_good} + {1'b0, mismatch};
   assign bad_sum = {1'b0, run} + {{(RunW - 1) {1'b0}}, bad_events};
+
+  // A searching lane neither counts nor locks while a counter reset is less than 16 crossings
+  // old. Words sent before the reset can still arrive then, and a lock on them would measure
+  // the latency across the step.
+  assign reset_recent = |counter_reset_age;
 
   always_comb begin
     state_next    = state;
@@ -182,7 +189,7 @@ module gdk_lane_align
 
     unique case (state)
       LANE_SEARCH: begin
-        lock_now = any_ready;
+        lock_now = any_ready && !reset_recent;
       end
       LANE_LOCKED: begin
         if (bad_events == '0) begin
@@ -218,6 +225,8 @@ module gdk_lane_align
     end
   end
 
+  assign counting = (state == LANE_SEARCH) && !lock_now && !link_reset && !reset_recent;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state    <= LANE_SEARCH;
@@ -234,7 +243,7 @@ module gdk_lane_align
       latency  <= latency_next;
       delay    <= delay_next;
       in_range <= in_range_next;
-      count    <= (state == LANE_SEARCH && !lock_now && !link_reset) ? count_next : '0;
+      count    <= counting ? count_next : '0;
     end
   end
 

@@ -291,13 +291,18 @@ class gdk_tb_stimulus;
         end
       end else begin
         int found = -1;
+        bit held = 1'b0;
 
         // Every offset is searched, and the lowest that reaches LockGood wins. Whole lane words
         // lock at offset 0 unless a counter reset restarted its count while another stepped.
+        // Nothing is counted on the words of the 16 crossings from a counter reset on.
+        for (int age = 0; age < 16; age++) begin
+          if (words >= age && restart.exists(words - age)) held = 1'b1;
+        end
         for (int o = 0; o < 32; o++) begin
           bit [3:0] latest = candidate(i, words, o) >> 28;
           bit [3:0] previous = candidate(i, words - 1, o) >> 28;
-          offset_count[i][o] = (latest == previous + 4'd1) ? offset_count[i][o] + 1 : 0;
+          offset_count[i][o] = (latest == previous + 4'd1 && !held) ? offset_count[i][o] + 1 : 0;
           if (found < 0 && offset_count[i][o] >= good_needed) found = o;
         end
         if (found >= 0 && local_id.exists(words)) begin

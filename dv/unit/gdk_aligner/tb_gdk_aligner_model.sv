@@ -219,9 +219,14 @@ package tb_gdk_aligner_model;
           drop_lane(i, crossing);
         end else if (lane[i].searching) begin
           int lowest;
+          bit held;
           lowest = -1;
+          held = 1'b0;
+          for (int age = 0; age < 16; age++) begin
+            if (reset_in(crossing - age)) held = 1'b1;
+          end
           for (int o = 31; o >= 0; o--) begin
-            lane[i].count[o] = header_steps(i, crossing, o) ? lane[i].count[o] + 1 : 0;
+            lane[i].count[o] = (header_steps(i, crossing, o) && !held) ? lane[i].count[o] + 1 : 0;
             if (lane[i].count[o] >= good_need) begin
               lowest = o;
             end
