@@ -128,3 +128,13 @@ Found during design
      - serious
      - Headroom ``H = K + 4``, the smallest value that the argument in Gandaki-CONC interface, Validity and drops, supports. Up to ``K + 3`` words of a truncating module can still count, since module 2 becomes visible a row late, and the next truncated packet takes one more. The validity rule follows from it. The proof build has 8 output lanes and 8 banks, so both modules fit in 16 words from 5 lanes on. The allocator asserts that a valid setting never drops a packet.
      - ``gdk_bufpath/behind`` at 4 to 12 lanes in the default build and at 5 to 8 lanes in the proof build. A module at reservation 0 and cap ``H`` runs behind saturated modules for 4,000 crossings without a drop, a saturated packet is truncated in every crossing after the first 66, and one more reserved word or a cap of ``H - 1`` raises the configuration error. At the top level ``top/headroom_behind`` runs the same at every lane count from 4 to 12 with the allocator model checking every decision. Also ``gdk_bufpath/headroom``, ``gdk_bufpath/edge`` and ``gdk_regfile/config``. Task ``nodrop`` of ``make formal`` proves the no-drop property bounded, to 14 cycles from reset.
+   * - DR-18
+     - Two counter resets less than ``D + 2`` crossings apart. The aligned crossing counter restarted for the second reset only, so the crossings sent between the two carried ids counted from the first reset, every locked lane mismatched their headers, good cells were zeroed and lanes could lose lock.
+     - serious
+     - The aligner keeps the age of every counter reset of the last 16 crossings and follows each reset on its own, so every crossing carries the id of its sender crossing.
+     - ``gdk_aligner/cpair``, ``top/counter_pair`` (spacings 1 to ``D + 1``, with the aligner model), ``top/count_link``.
+   * - DR-19
+     - A lane that searches during a counter reset, after a link reset or a loss of lock, locks on words sent before the reset and measures its latency across the step. With the delay this gives out of range the lane is treated as unlocked and never checked, so it stays dead until the next link reset. With the delay in range its headers can pass the crossing-id check for a few crossings, and the lane then gives the cells of another sender crossing, with the error flag only if another lane of the module is unused.
+     - serious
+     - A searching lane neither counts nor locks while a counter reset is less than 16 crossings old, so it locks only on words sent after the reset.
+     - ``top/count_link`` (link resets in the first, a middle and the last crossing of the count-up after a counter reset, with the aligner model), ``gdk_aligner/cpair`` (a link reset two crossings after a counter reset, against the unit model).

@@ -100,7 +100,7 @@ Fixed-length packets keep their size when the traffic goes quiet, so the buffer 
 Aligner model
 ^^^^^^^^^^^^^
 
-Most tests leave the crossings around a lane event or a link reset to the tolerances above. The ``repeater_link``, ``counter_pair`` and ``relock_exact`` tests switch on a model of the aligner, written from the specification, and compare those crossings exactly too. Every lane word arrives whole in these tests, so the model follows offset 0 only.
+Most tests leave the crossings around a lane event or a link reset to the tolerances above. The ``repeater_link``, ``counter_pair``, ``relock_exact`` and ``count_link`` tests switch on a model of the aligner, written from the specification, and compare those crossings exactly too. The model searches all 32 offsets and locks at the lowest one that reaches ``LockGood``, and a used lane gives the cells of the word it delays. Every lane word arrives whole in these tests, so the model does not check that ``w2`` was received.
 
 - The lanes take the new ``D`` in the crossing ``y`` in which a link reset acts. The aligned crossings take it from the crossing aligned in ``y + 2``, so the one aligned in ``y + 1`` keeps the sender crossing and the counter of the old ``D``.
 - The aligned crossing counter follows the three rules of the specification crossing by crossing, each with the ``D`` of its own aligned crossing. Every counter reset is thus followed on its own, also where a link reset changes ``D`` while the counter counts up.
@@ -235,9 +235,8 @@ Test                   What it covers                                           
                        counter reset, under Poisson or burst traffic (``+BURST``). The pairs are   counter reset
                        3 and 7, 4 and 6, 5 and 7, 3 and 5, and 7 and 11, with pin latencies from
                        ``+LOW`` - 3 to ``+LOW``, ``LockGood`` of 3 and ``LockBad`` of 2 in one
-                       run each. In the runs with ``+LOW`` of 5 and 7 some lanes relock within
-                       their latency of the counter reset, so they measure it across the reset,
-                       mismatch and lose lock again. Every packet is compared, the crossing ids
+                       run each. The lanes search during the counter reset, so they lock only
+                       once it is 16 crossings old. Every packet is compared, the crossing ids
                        are checked once more by the rule for this case, and ``LaneLock``,
                        ``XidMismatch`` and ``LockLoss[m]`` must follow the aligner model.
 =====================  ==========================================================================  ===============================
@@ -700,8 +699,7 @@ Known gaps
 - ``make coverage`` has been timed at 3 jobs on a loaded machine only. It used 149 CPU minutes there, so it will not fit in 15 minutes at 8 jobs unless the builds and the register tests get faster.
 - The coverage runs draw their random numbers in Verilator, so from the same seeds they take other stimulus than the runs of ``make test``, and no coverage is counted on the simulator's runs.
 - Every formal property is proved only to a bound of 11 to 14 cycles from reset. Neither the k-induction of properties 1 to 4 nor PDR on any property has closed within its time limit (see `Formal proofs`_).
-- No top-level test compares a link reset that changes ``D`` while the aligned crossing counter counts up after a counter reset. The aligner model covers the case, but it occurs only in the bring-up of ``counter_pair`` with ``D`` of 6, before the comparison starts.
 - The register file, the aligner and the buffer are laid out at reduced sizes (see Gandaki-CONC layout), so their routed netlists are proved and tested at those sizes only. The routed chip is proved only unit by unit, and no make target proves the synthesized chip as a whole.
-- The top-level netlist tests are four runs of three tests, ``profiles`` on both builds and ``mode_each`` and ``reset_chip`` on the default build. They run without timing (``-nospecify``) and without forced upsets. The only reset under traffic among them is the chip reset, and the minimal build runs no test of its own behaviour (the build register and the modes it lacks).
+- The top-level netlist tests are five runs of four tests, ``profiles`` on both builds, ``mode_each`` and ``reset_chip`` on the default build and ``mode_minimal`` on the minimal build. They run without timing (``-nospecify``) and without forced upsets, and the only reset under traffic among them is the chip reset. The testbench reads the output words as two-state values, so an x on ``out_word`` is caught only where it changes a compared value.
 - The packer, the allocator, the best-choice unit and the I2C target are proved with the x of their RTL as a don't-care. The x comes from reads past the end of an array and from a ``unique case`` without default, and the proof then says nothing about the values the netlist gives there.
 - The copy count does not check the voter, which only the gate-level upset test covers.
