@@ -118,7 +118,9 @@ def select_directories(root, wanted, list_name):
 
 def read_known(paths):
     known = {}
-    for path in filter(Path.is_file, paths):
+    for path in paths:
+        if not path.exists():
+            fail(f"no known-failure list {path}")
         for number, line in enumerate(path.read_text().splitlines(), start=1):
             words = line.strip().split(None, 1)
             if not words or words[0].startswith("#"):
