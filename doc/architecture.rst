@@ -187,7 +187,7 @@ Best choice
   - Stage 3 merges that list with group 2 and keeps the top 16 of the half.
   - Stage 4 merges the two halves and keeps the top 16, and the result is held in ``a + 8`` and ``a + 9``.
 
-  A merge places each entry of one sorted list at its own position plus the number of entries of the other list ranked above it. The two entries of every compare come from a group or list whose address order is known, so an 8-bit compare of the open flag and the code decides the rank and a tie goes to the lower address. A module takes 384 such compares. The first stage takes its half select from a local flop, set in the cycle after each half 0, because the half select of calibration drives many loads. The last merge is not shared between modules, because a shared merge would need another hold register for module 2 and would save only a few percent of the unit.
+  A merge places each entry of one sorted list at its own position plus the number of entries of the other list ranked above it. The two entries of every compare come from a group or list whose address order is known, so an 8-bit compare of the open flag and the code decides the rank and a tie goes to the lower address. A module takes 384 such compares. The first stage takes its half select from a local flop, set in the cycle after each half 0, because the half select of calibration drives many loads. The last merge is not shared between modules, because a shared merge would need another hold register for module 2. Its saving in area has not been measured.
 
 Super trigger cell
   Each arriving half is reduced per group of four cells to two pair sums of ``calibrated >> 4`` and the index of the largest cell. The pair sums are added in the next cycle and the sum is coded to 8 bits in the cycle after, so every cycle holds one adder or the coding. From then on only the coded 10 bits per group are delayed. The index is taken from all six compares of the group at once, the masks select each pair sum after its adder, and the reduction takes its half select from a local flop, as best choice does. Modules 0 and 1 are loaded in ``a + 6`` and module 2 a cycle later, so each is held exactly in the cycles the packer reads it.
