@@ -396,7 +396,7 @@ Layout takes the chip unit by unit. Each line of ``syn/layout/units.txt`` names 
 
 - The one clock is ``clk``, and the registers are compared freely, not one to one, because synthesis may merge or copy them.
 - Every power-up state of the netlist must act as some power-up state of the RTL.
-- Where the reference holds x, which a read past the end of an array or a ``unique case`` without default gives, the x is taken as a don't-care, and the result line says so.
+- Where the reference holds x, from a read past the end of an array or from the way synthesis writes a branch that assigns nothing, the x is taken as a don't-care, and the result line says so.
 - The routed netlists hold no fill cells. Fill, decap and antenna cells are library cells without logic, and a netlist of the timing unit with such cells added was proved as well.
 - Each unit has a wall-clock budget of ``EQ_BUDGET`` seconds (3600). A missing netlist or stage folder, a reference that cannot be written, a difference and a run that ends without an answer all fail.
 
@@ -701,5 +701,5 @@ Known gaps
 - Every formal property is proved only to a bound of 11 to 14 cycles from reset. Neither the k-induction of properties 1 to 4 nor PDR on any property has closed within its time limit (see `Formal proofs`_).
 - The register file, the aligner and the buffer are laid out at reduced sizes (see Gandaki-CONC layout), so their routed netlists are proved and tested at those sizes only. The routed chip is proved only unit by unit, and no make target proves the synthesized chip as a whole.
 - The top-level netlist tests are five runs of four tests, ``profiles`` on both builds, ``mode_each`` and ``reset_chip`` on the default build and ``mode_minimal`` on the minimal build. They run without timing (``-nospecify``) and without forced upsets, and the only reset under traffic among them is the chip reset. The testbench reads the output words as two-state values, so an x on ``out_word`` is caught only where it changes a compared value.
-- The packer, the allocator, the best-choice unit and the I2C target are proved with the x of their RTL as a don't-care. The x comes from reads past the end of an array and from a ``unique case`` without default, and the proof then says nothing about the values the netlist gives there.
+- The packer, the allocator, the best-choice unit and the I2C target are proved with the x of their RTL as a don't-care. In the packer and the allocator it comes from a read of a three-entry array with the index 3, which neither the module index nor the grant outcome can hold. In the other two it appears only in the reference that synthesis writes and reaches no register.
 - The copy count does not check the voter, which only the gate-level upset test covers.
