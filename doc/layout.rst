@@ -1,7 +1,7 @@
 Gandaki-CONC layout
 ===================
 
-The default build synthesizes to about 508,000 cells (``make synth``), which is more than the layout flow takes in one run on the machines we share. We therefore lay the design out unit by unit. Each unit is synthesized alone at the slow corner and placed and routed by the stock OpenROAD flow scripts on the IHP SG13G2 platform, from one layout config and one SDC that take their per-unit settings from variables. The full-size design is timed only by synthesis (``make synth``), so the layout results below say nothing about paths that cross from one unit to another. The tools behind each step are named in Tools, Steps.
+The default build synthesizes to about 507,000 cells (``make synth``), which is more than the layout flow takes in one run on the machines we share. We therefore lay the design out unit by unit. Each unit is synthesized alone at the slow corner and placed and routed by the stock OpenROAD flow scripts on the IHP SG13G2 platform, from one layout config and one SDC that take their per-unit settings from variables. The full-size design is timed only by synthesis (``make synth``), so the layout results below say nothing about paths that cross from one unit to another. The tools behind each step are named in Tools, Steps.
 
 Units and sizes
 ---------------
@@ -82,7 +82,7 @@ Path              Content
 Results
 -------
 
-Every unit passes at both corners with every net routed and no router DRC violation (``make pnr``, 13 units in 32 minutes with three units at a time on one thread each). The cells are those after layout, with the port and hold buffers and without fill. Slacks are in ns, from the parasitics extracted from the routed layout.
+Every unit passes at both corners with every net routed and no router DRC violation (``make -j4 pnr``, which took 21 minutes in all with four units laid out at a time). The cells are those after layout, with the port and hold buffers and without fill. Slacks are in ns, from the parasitics extracted from the routed layout.
 
 ===========  ========  ======  ========  =======  ==========  =========  ==========  =========  ========  ===
 Unit         Size      Cells   Area um2  Die mm2  Setup slow  Hold slow  Setup fast  Hold fast  Unrouted  DRC
@@ -90,7 +90,7 @@ Unit         Size      Cells   Area um2  Die mm2  Setup slow  Hold slow  Setup f
 timing       whole     390     6044      0.020    4.503       0.354      8.129       0.201      0         0
 i2c_target   whole     508     8428      0.020    7.815       0.535      8.965       0.197      0         0
 regfile      1 module  49310   745833    3.028    4.403       0.300      7.549       0.190      0         0
-aligner      1 module  58363   824313    1.796    6.383       0.288      7.795       0.174      0         0
+aligner      1 module  57981   826668    1.796    6.457       0.265      7.815       0.171      0         0
 calib        whole     52831   722164    2.220    3.680       0.296      7.154       0.159      0         0
 select       whole     34236   465310    3.386    3.495       0.332      7.310       0.180      0         0
 best_choice  whole     64620   762335    1.300    5.979       0.302      8.221       0.190      0         0

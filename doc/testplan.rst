@@ -434,12 +434,13 @@ Target                     Result                                               
 ``tmr-check-routed``       1933 of 1933 bits held by three distinct flops          11 s
 ``tmr-gate``               passed, 199 checks over 24 upsets                       24 s
 ``tmr-gate-routed``        passed, 199 checks over 24 upsets                       2 s
-``gate-top``               passed, 42,281 checks                                   2 min 21 s
-``gate-modes``             passed, 98,864 checks                                   4 min 23 s
-``gate-reset``             passed, 314,031 checks                                  3 min 26 s
-``gate-xstart``            passed, 171 checks                                      23 s
-``gate-top-minimal``       passed, 42,281 checks                                   1 min 4 s
-``gate-xstart-minimal``    passed, 171 checks                                      19 s
+``gate-top``               passed, 42,281 checks                                   58 s
+``gate-modes``             passed, 98,864 checks                                   1 min 16 s
+``gate-reset``             passed, 314,031 checks                                  3 min 50 s
+``gate-xstart``            passed, 171 checks                                      9 s
+``gate-top-minimal``       passed, 42,281 checks                                   41 s
+``gate-modes-minimal``     passed, 92,487 checks                                   36 s
+``gate-xstart-minimal``    passed, 171 checks                                      6 s
 ``pnr-equivalence``        13 of 13 routed units equivalent                        5 min 29 s
 ``pnr-equivalence-synth``  13 of 13 synthesized units equivalent                   4 min 36 s
 =========================  ======================================================  ==========
