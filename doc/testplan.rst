@@ -441,26 +441,26 @@ Target                     Result                                               
 ``gate-top-minimal``       passed, 42,281 checks                                   41 s
 ``gate-modes-minimal``     passed, 92,487 checks                                   36 s
 ``gate-xstart-minimal``    passed, 171 checks                                      6 s
-``pnr-equivalence``        13 of 13 routed units equivalent                        5 min 29 s
-``pnr-equivalence-synth``  13 of 13 synthesized units equivalent                   4 min 36 s
+``pnr-equivalence``        13 of 13 routed units equivalent                        3 min
+``pnr-equivalence-synth``  13 of 13 synthesized units equivalent                   5 min 30 s
 =========================  ======================================================  ==========
 
 ==================  ========  ======  ===========  ============
 Unit                Laid out  Routed  Synthesized  x of the RTL
 ==================  ========  ======  ===========  ============
 timing              whole     1 s     1 s          none
-I2C target          whole     1 s     1 s          don't-care
-register file       1 module  42 s    53 s         none
-aligner             1 module  22 s    22 s         none
-calibration         whole     46 s    22 s         none
-selector            whole     26 s    9 s          none
-best choice         whole     28 s    34 s         don't-care
-super trigger cell  whole     11 s    12 s         none
-repeater            whole     6 s     7 s          none
-packer              whole     45 s    40 s         don't-care
-allocator           whole     9 s     9 s          don't-care
-buffer              96 words  83 s    55 s         none
-output formatter    whole     5 s     5 s          none
+I2C target          whole     0 s     0 s          don't-care
+register file       1 module  27 s    31 s         none
+aligner             1 module  12 s    14 s         none
+calibration         whole     13 s    15 s         none
+selector            whole     14 s    5 s          none
+best choice         whole     27 s    53 s         don't-care
+super trigger cell  whole     4 s     16 s         none
+repeater            whole     2 s     9 s          none
+packer              whole     26 s    58 s         don't-care
+allocator           whole     4 s     12 s         don't-care
+buffer              96 words  47 s    91 s         none
+output formatter    whole     2 s     7 s          none
 ==================  ========  ======  ===========  ============
 
 The time of each unit is the time of its proof in the equivalence checker. Every proof ended with exit 0.
