@@ -442,7 +442,7 @@ Target                     Result                                               
 ``gate-modes-minimal``     passed, 92,487 checks                                   36 s
 ``gate-xstart-minimal``    passed, 171 checks                                      6 s
 ``pnr-equivalence``        13 of 13 routed units equivalent                        3 min
-``pnr-equivalence-synth``  13 of 13 synthesized units equivalent                   5 min     
+``pnr-equivalence-synth``  13 of 13 synthesized units equivalent                   5 min
 =========================  ======================================================  ==========
 
 ==================  ========  ======  ===========  ============
