@@ -681,12 +681,12 @@ Every Verilator run passed, and no run is listed as a known failure.
 =========================================  =============================  ================  ==================
 Figure                                     Measured                       Target            Make target
 =========================================  =============================  ================  ==================
-Runs in Verilator                          199 passed, 0 failed           every run passes  ``make coverage``
-Line coverage of ``rtl/``                  1655 of 1655 (100.0 %), 1666   at least 90 %     ``make coverage``
-                                           of 1739 (95.8 %) without the
+Runs in Verilator                          214 passed, 0 failed           every run passes  ``make coverage``
+Line coverage of ``rtl/``                  1669 of 1669 (100.0 %), 1680   at least 90 %     ``make coverage``
+                                           of 1743 (96.4 %) without the
                                            exclusions
-Branch coverage of ``rtl/``                1951 of 1951 (100.0 %), 1962   at least 90 %     ``make coverage``
-                                           of 2042 (96.1 %) without the
+Branch coverage of ``rtl/``                1960 of 1960 (100.0 %), 1971   at least 90 %     ``make coverage``
+                                           of 2041 (96.6 %) without the
                                            exclusions
 Cover points hit                           96 of 96, the rarest           every point       ``make coverage``
                                            ``command_2`` once
