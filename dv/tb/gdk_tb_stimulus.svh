@@ -293,9 +293,8 @@ class gdk_tb_stimulus;
         int found = -1;
         bit held = 1'b0;
 
-        // Every offset is searched, and the lowest that reaches LockGood wins. Whole lane words
-        // lock at offset 0 unless a counter reset restarted its count while another stepped.
-        // Nothing is counted on the words of the 16 crossings from a counter reset on.
+        // Every offset is searched, and the lowest that reaches LockGood wins. Nothing is counted
+        // on the words of the 16 crossings from a counter reset on.
         for (int age = 0; age < 16; age++) begin
           if (words >= age && restart.exists(words - age)) held = 1'b1;
         end
@@ -364,8 +363,8 @@ class gdk_tb_stimulus;
         view = data.copy();
       end
 
-      // A lane locked across a counter reset or at another offset can pass the check with
-      // words of another sender crossing, and its cells are then taken from those words.
+      // A lane locked at another offset, or with a latency its words no longer have, can pass
+      // the check with words of another sender crossing, and its cells come from those words.
       foreach (lane[i]) begin
         if (moved[i]) begin
           bit [31:0] word = candidate(i, crossing - 2 - lane_delay[i], lane_offset[i]);
