@@ -57,6 +57,7 @@ $(addprefix elab-,$(BUILDS)): elab-%: rtl/$(TOP)_%.f
 	fi
 
 # SIMULATION
+# A runner takes a job server token for every process beyond its first, or serves JOBS slots itself without make -j.
 test:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --timeout $(TIMEOUT) --build $(OUT)/tests $(T)
 
@@ -85,10 +86,11 @@ mutants-all:
 	$(PYTHON) dv/mutants/run.py --all --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --table $(MUTANT_TABLE) \
 	  --out $(OUT)/mutants $(MUTANT_FLAGS)
 
-# The equivalence proofs take minutes a row, so CI keeps to the simulations.
+# The equivalence proofs take minutes a row, so make mutants leaves them out. They write to a folder of their own,
+# because make -j runs them beside make mutants, which clears the folder of each row.
 mutants-eqy:
 	$(PYTHON) dv/mutants/run.py --all --prove --jobs $(JOBS) --timeout $(EQY_TIMEOUT) --table $(MUTANT_TABLE) \
-	  --out $(OUT)/mutants
+	  --out $(OUT)/mutants-eqy
 
 # FORMAL
 # The proofs of the buffer path in the proof build run as SymbiYosys tasks, JOBS of them at a time,

@@ -1,12 +1,20 @@
 #!/usr/bin/env python3
 import argparse
+import array
+import atexit
+import fcntl
 import fnmatch
 import os
 import re
+import select
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
+import tempfile
+import termios
+import threading
 import time
 from collections import namedtuple
 from concurrent.futures import ThreadPoolExecutor, as_completed
@@ -149,20 +157,138 @@ def command(template, run, root):
 
 
 # The whole process group is killed on a time-out, because the simulator may have started children.
-def launch(words, root, log_path, timeout):
+# With slots the command is a make or starts one, and its jobs come from the pool through a fifo of its own.
+def launch(words, root, log_path, timeout, mode="w", slots=None):
     log_path.parent.mkdir(parents=True, exist_ok=True)
-    with open(log_path, "w") as log:
+    lender = Lender(slots) if slots else None
+    with open(log_path, mode) as log:
         print("#", shlex.join(words), file=log, flush=True)
         try:
             process = subprocess.Popen(words, cwd=root, stdin=subprocess.DEVNULL, stdout=log,
-                                       stderr=subprocess.STDOUT, start_new_session=True)
-            return process.wait(timeout=timeout), ""
+                                       stderr=subprocess.STDOUT, start_new_session=True,
+                                       env=dict(os.environ, MAKEFLAGS=lender.makeflags) if lender else None)
+            deadline = time.monotonic() + timeout
+            while lender and process.poll() is None and time.monotonic() < deadline:
+                lender.feed()
+                time.sleep(0.2)
+            return process.wait(timeout=max(0.0, deadline - time.monotonic())), ""
         except OSError as error:
             return None, f"did not start: {error}"
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             return None, f"timed out after {timeout:.0f} s"
+        finally:
+            if lender:
+                lender.close()
+
+
+# JOB SLOTS
+# Every process the runner starts holds a slot. The first slot is the runner's own, and each further one is a token
+# of the job server of make -j (make 4.4, MAKEFLAGS --jobserver-auth=fifo:PATH), so that the checks of one make
+# share its cores. Without a job server the runner serves JOBS slots through a fifo of its own.
+# The children see only -j and the job server in MAKEFLAGS, so that a make below them takes none of the variables
+# given to the outer make.
+class Slots:
+    def __init__(self, jobs):
+        self.lock = threading.Lock()
+        self.own = True
+        words = shlex.split(os.environ.get("MAKEFLAGS", ""))
+        fifo = next((word.split(":", 1)[1] for word in reversed(words)
+                     if word.startswith("--jobserver-auth=fifo:")), None)
+        counts = [word for word in words if re.fullmatch(r"-j\d+", word)]
+        if fifo and counts:
+            self.fd = os.open(fifo, os.O_RDWR | os.O_NONBLOCK)
+        else:
+            folder = tempfile.mkdtemp(prefix="slots.")
+            atexit.register(shutil.rmtree, folder, ignore_errors=True)
+            fifo = os.path.join(folder, "fifo")
+            os.mkfifo(fifo)
+            self.fd = os.open(fifo, os.O_RDWR | os.O_NONBLOCK)
+            os.write(self.fd, b"+" * (max(1, jobs) - 1))
+            counts = [f"-j{max(1, jobs)}"]
+        self.count = counts[-1]
+        os.environ["MAKEFLAGS"] = f"{self.count} --jobserver-auth=fifo:{fifo}"
+        os.environ.pop("MFLAGS", None)
+
+    # The waiting threads look at the own slot twice a second, because it comes back without a byte on the fifo.
+    def take(self):
+        while True:
+            with self.lock:
+                if self.own:
+                    self.own = False
+                    return None
+            if select.select([self.fd], [], [], 0.5)[0]:
+                try:
+                    token = os.read(self.fd, 1)
+                except BlockingIOError:
+                    continue
+                if token:
+                    return token
+
+    def give(self, token):
+        if token is None:
+            with self.lock:
+                self.own = True
+        else:
+            os.write(self.fd, token)
+
+    def run(self, function, *arguments):
+        token = self.take()
+        try:
+            return function(*arguments)
+        finally:
+            self.give(token)
+
+
+# A make started by the runner reads its tokens from a fifo of its own, which the runner keeps one token ahead of
+# its need from the pool. The runner counts what it moves and gives exactly that many tokens back when the make
+# ends, because a killed make loses the tokens it holds and a make that dies on a signal may return too few.
+class Lender:
+    def __init__(self, slots):
+        self.slots, self.moved = slots, bytearray()
+        self.folder = tempfile.mkdtemp(prefix="lend.")
+        fifo = os.path.join(self.folder, "fifo")
+        os.mkfifo(fifo)
+        self.fd = os.open(fifo, os.O_RDWR | os.O_NONBLOCK)
+        self.makeflags = f"{slots.count} --jobserver-auth=fifo:{fifo}"
+
+    def waiting(self):
+        size = array.array("i", [0])
+        fcntl.ioctl(self.fd, termios.FIONREAD, size)
+        return size[0]
+
+    def feed(self):
+        waiting = self.waiting()
+        if waiting == 0:
+            try:
+                token = os.read(self.slots.fd, 1)
+            except BlockingIOError:
+                return
+            if token:
+                os.write(self.fd, token)
+                self.moved += token
+        while waiting > 1 and self.moved:
+            try:
+                token = os.read(self.fd, 1)
+            except BlockingIOError:
+                break
+            os.write(self.slots.fd, self.moved[-1:])
+            del self.moved[-1:]
+            waiting -= 1
+
+    def close(self):
+        while True:
+            try:
+                if not os.read(self.fd, 64):
+                    break
+            except BlockingIOError:
+                break
+        os.close(self.fd)
+        shutil.rmtree(self.folder, ignore_errors=True)
+        if self.moved:
+            os.write(self.slots.fd, bytes(self.moved))
+        self.moved.clear()
 
 
 # BUILD AND RUN
@@ -265,12 +391,13 @@ def main():
     # With a build command every file list is built first. Without one the first run of a list compiles the
     # image, and the other runs of the list start after it.
     building = bool(simulator["BUILD"])
+    slots = Slots(arguments.jobs)
     with ThreadPoolExecutor(max_workers=max(1, arguments.jobs)) as pool:
         def submit(run):
-            return pool.submit(execute, run, root, simulator, arguments.timeout)
+            return pool.submit(slots.run, execute, run, root, simulator, arguments.timeout)
 
         ordered = sorted(groups.values(), key=len, reverse=True)
-        heads = {(pool.submit(build_image, runs, root, simulator, arguments.build_timeout) if building
+        heads = {(pool.submit(slots.run, build_image, runs, root, simulator, arguments.build_timeout) if building
                   else submit(runs[0])): runs[0 if building else 1:] for runs in ordered}
         followers = []
         for future in as_completed(heads):

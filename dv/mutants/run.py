@@ -11,6 +11,9 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import Slots, launch  # noqa: E402
+
 COLUMNS = "id\tunit\tfile\tline\tclass\toperator\ttest\tresult\twaiver\told\tnew"
 ROW = re.compile(r"M\d+\t\w+\t\S+\t\d+\t(control|data)\t[\w-]+\t\S+\t(-|killed|survived|no-build|time-out|error)"
                  r"\t[^\t]*\t[^\t]+\t[^\t]+")
@@ -104,7 +107,7 @@ def run_mutant(row, out, timeout, patterns):
 
 
 # EQUIVALENCE
-def prove(row, out, jobs, timeout):
+def prove(row, out, timeout, slots):
     """Proves the module of the row's file with the fault equal to the module without it."""
     tree = out / row["id"] / "eqy"
     if not copy_with_fault(row, tree, ("rtl",)):
@@ -122,40 +125,42 @@ def prove(row, out, jobs, timeout):
     config = tree / f"{row['id']}.eqy"
     config.write_text("\n".join(sections) + "\n[strategy sat]\nuse sat\ndepth 10\n")
 
+    # Without -j the make inside eqy takes its jobs from the pool
     log = tree / "eqy.log"
-    command = ["eqy", "-f", "-j", str(jobs), "-d", str(tree / "work"), str(config)]
-    try:
-        with open(log, "w") as output:
-            process = subprocess.run(command, cwd=tree, stdin=subprocess.DEVNULL, stdout=output,
-                                     stderr=subprocess.STDOUT, timeout=timeout)
-    except FileNotFoundError:
-        return "error", "eqy is not installed"
-    except subprocess.TimeoutExpired:
-        return "time-out", f"eqy timed out after {timeout:.0f} s, log in {os.path.relpath(log, ROOT)}"
+    code, reason = launch(["eqy", "-f", "-d", str(tree / "work"), str(config)], tree, log, timeout, slots=slots)
+    if reason:
+        return ("time-out" if reason.startswith("timed out") else "error"), \
+            f"eqy {reason}, log in {os.path.relpath(log, ROOT)}"
     verdicts = re.findall(r"DONE \((\w+), rc=", log.read_text(errors="replace"))
-    result = "proved" if process.returncode == 0 and verdicts == ["PASS"] else "not proved"
+    result = "proved" if code == 0 and verdicts == ["PASS"] else "not proved"
     return result, f"eqy on {top}: {verdicts[-1] if verdicts else 'no verdict'}, log in {os.path.relpath(log, ROOT)}"
 
 
-def prove_rows(rows, out, jobs, timeout):
+def prove_rows(rows, out, slots, jobs, timeout):
     rows = [row for row in rows if row["waiver"].startswith("equivalent")]
     if not rows:
         fail("no row in scope is marked equivalent")
-    failed = 0
-    for row in rows:
+
+    def timed(row):
         start = time.monotonic()
-        result, reason = prove(row, out, jobs, timeout)
-        failed += result != "proved"
-        print(f"{result:10} {row['id']} {row['file']}:{row['line']:<5} {time.monotonic() - start:6.1f} s  {reason}",
-              flush=True)
+        return *prove(row, out, timeout, slots), time.monotonic() - start
+
+    failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+        running = {pool.submit(slots.run, timed, row): row for row in rows}
+        for job in concurrent.futures.as_completed(running):
+            row = running[job]
+            result, reason, seconds = job.result()
+            failed += result != "proved"
+            print(f"{result:10} {row['id']} {row['file']}:{row['line']:<5} {seconds:6.1f} s  {reason}", flush=True)
     print(f"{len(rows) - failed} proved, {failed} not proved")
     return 1 if failed else 0
 
 
 # ROWS
-def run_rows(rows, out, jobs, timeout, patterns):
+def run_rows(rows, out, slots, jobs, timeout, patterns):
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
-        running = {pool.submit(run_mutant, row, out, timeout, patterns): row for row in rows}
+        running = {pool.submit(slots.run, run_mutant, row, out, timeout, patterns): row for row in rows}
         for job in concurrent.futures.as_completed(running):
             row = running[job]
             result, seconds, reason = job.result()
@@ -188,8 +193,9 @@ def main():
         rows = [row for row in rows if row["unit"] in units]
     if not rows:
         fail("no row to run")
+    slots = Slots(arguments.jobs)
     if arguments.prove:
-        return prove_rows(rows, out, arguments.jobs, arguments.timeout)
+        return prove_rows(rows, out, slots, arguments.jobs, arguments.timeout)
     if len(waivers) > MAX_WAIVERS:
         fail(f"{' '.join(waivers)} are waived, at most {MAX_WAIVERS} rows may be")
 
@@ -206,7 +212,7 @@ def main():
     if baseline.returncode != 0:
         print(baseline.stdout + baseline.stderr)
         fail("a test of the table fails on the unmutated RTL")
-    outcomes = run_rows(rows, out, arguments.jobs, arguments.timeout, patterns)
+    outcomes = run_rows(rows, out, slots, arguments.jobs, arguments.timeout, patterns)
 
     # RESULTS
     if arguments.record:
