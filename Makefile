@@ -129,8 +129,9 @@ formal-proofs: formal-check-tools
 
 # COVERAGE
 # Verilator runs every test of make test once more, because the simulator counts no line or branch coverage.
-# The runner builds each file list once into {cache} and gives every run its own data file. A build is one
-# job of the runner's pool, so it compiles with one job.
+# The runner translates each file list once into {cache}, compiles it there with COV_COMPILE and gives every run
+# its own data file. The translation is one job of the pool, and the compiling make takes as many jobs as the
+# pool has free.
 COVERAGE_OUT        := $(OUT)/coverage
 COVERAGE_CONTROL    := dv/coverage/verilator.vlt
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
@@ -138,15 +139,16 @@ COVERAGE_KNOWN      := dv/coverage/known_failures.txt
 COVERAGE_POINTS     := dv/coverage/cover_points.txt
 COVERAGE_LINE_MIN   := 90
 COVERAGE_BRANCH_MIN := 90
+COVERAGE_OPT        ?= -O1
 
-COV_BUILD       := verilator --binary --timing --assert --coverage-line --x-initial unique -Wno-fatal \
-                   -j 1 -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1" --top-module {top} --Mdir {cache} -o sim \
-                   $(COVERAGE_CONTROL) -f {filelist}
+COV_BUILD       := verilator --cc --exe --main --timing --assert --coverage-line --x-initial unique -Wno-fatal \
+                   -j 1 --top-module {top} --Mdir {cache} -o sim $(COVERAGE_CONTROL) -f {filelist}
+COV_COMPILE     := $(MAKE) -C {cache} -f V{top}.mk OPT_FAST=$(COVERAGE_OPT) OPT_GLOBAL=$(COVERAGE_OPT)
 COV_RUN         := {cache}/sim +verilator+seed+{seed} +verilator+coverage+file+{run}.dat
 COV_RANDOM_INIT := +verilator+rand+reset+2
 COV_ERROR_REGEX := %(Error|Fatal)
 COV_RESULT      := {run}.dat
-export COV_BUILD COV_RUN COV_RANDOM_INIT COV_ERROR_REGEX COV_RESULT
+export COV_BUILD COV_COMPILE COV_RUN COV_RANDOM_INIT COV_ERROR_REGEX COV_RESULT
 
 # The report is written even when a run fails, and the target then fails after it.
 coverage: check-coverage-tools

@@ -141,7 +141,7 @@ def read_known(paths):
 
 # SIMULATOR
 def read_simulator(prefix):
-    names = ("RUN", "RANDOM_INIT", "ERROR_REGEX", "BUILD", "RESULT")
+    names = ("RUN", "RANDOM_INIT", "ERROR_REGEX", "BUILD", "COMPILE", "RESULT")
     simulator = {name: os.environ.get(f"{prefix}_{name}", "").strip() for name in names}
     if not all(simulator[name] for name in names[:3]):
         fail(f"{prefix}_RUN, {prefix}_RANDOM_INIT and {prefix}_ERROR_REGEX must be set "
@@ -292,10 +292,15 @@ class Lender:
 
 
 # BUILD AND RUN
-def build_image(runs, root, simulator, timeout):
+# A build starts from an empty folder, because a killed compile leaves a broken precompiled header behind.
+def build_image(runs, root, simulator, timeout, slots):
+    shutil.rmtree(runs[0].cache, ignore_errors=True)
     log = runs[0].cache / "build.log"
     start = time.monotonic()
     code, reason = launch(command(simulator["BUILD"], runs[0], root), root, log, timeout)
+    if code == 0 and simulator["COMPILE"]:
+        left = max(1.0, timeout - (time.monotonic() - start))
+        code, reason = launch(command(simulator["COMPILE"], runs[0], root), root, log, left, "a", slots)
     reason = f"build exit code {code}" if code else f"build {reason}" if reason else ""
     name = f"{runs[0].name.split('/')[0]}/build_{runs[0].filelist.stem}"
     return name, not reason, reason, time.monotonic() - start, log
@@ -397,7 +402,7 @@ def main():
             return pool.submit(slots.run, execute, run, root, simulator, arguments.timeout)
 
         ordered = sorted(groups.values(), key=len, reverse=True)
-        heads = {(pool.submit(slots.run, build_image, runs, root, simulator, arguments.build_timeout) if building
+        heads = {(pool.submit(slots.run, build_image, runs, root, simulator, arguments.build_timeout, slots) if building
                   else submit(runs[0])): runs[0 if building else 1:] for runs in ordered}
         followers = []
         for future in as_completed(heads):
