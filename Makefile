@@ -30,7 +30,7 @@ export SIM_RUN SIM_RANDOM_INIT SIM_ERROR_REGEX SIM_BUILD_ERROR_REGEX
 
 .PHONY: all lint elab test test-unit test-top targets synth synth-unit pnr check-tools versions clean
 .PHONY: mutants mutants-all mutants-eqy coverage check-coverage-tools
-.PHONY: formal formal-proofs formal-pdr formal-check-tools
+.PHONY: formal formal-proofs formal-pdr formal-deep formal-check-tools
 .PHONY: $(addprefix synth-,$(BUILDS))
 .PHONY: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
@@ -93,14 +93,17 @@ mutants-eqy:
 	  --out $(OUT)/mutants-eqy
 
 # FORMAL
-# The proofs of the buffer path in the proof build run as SymbiYosys tasks, JOBS of them at a time,
-# followed by the equivalence proofs of the mutation rows. A task passes only on a full proof, a
-# bounded proof to its stated depth or, for the cover task, every cover statement reached. A task
-# named in FORMAL_KNOWN with its reason is reported as known and does not fail the target.
-# make formal-pdr runs the PDR tasks, which stay outside CI because each runs to its limit of 600 seconds.
+# The proofs of the buffer path in the proof build are tasks of one SymbiYosys file, run by one sby side by side,
+# and make formal runs the equivalence proofs of the mutation rows beside them. A task passes only on a full
+# proof, a bounded proof to its stated depth or, for the cover task, every cover statement reached. A task named
+# in FORMAL_KNOWN with its reason is reported as known and does not fail the target. A task missing from the file
+# fails it.
+# The k-induction task safety and the PDR tasks stay outside CI, because each runs to its limit of 600 seconds
+# without closing. make formal-pdr runs them, and make formal-deep runs every task named *_deep.
 FORMAL_DIR       := dv/formal
-FORMAL_TASKS     := safety safety_bounded nodrop order progress cover
-FORMAL_PDR_TASKS := safety_pdr safety_pdr_plain order_pdr progress_pdr nodrop_pdr
+FORMAL_FILE      := gdk_bufpath.sby
+FORMAL_TASKS     := safety_bounded nodrop order progress cover
+FORMAL_PDR_TASKS := safety safety_pdr safety_pdr_plain order_pdr progress_pdr nodrop_pdr
 FORMAL_KNOWN     := $(FORMAL_DIR)/known.txt
 FORMAL_OUT       := $(OUT)/formal
 
@@ -109,22 +112,38 @@ formal: formal-proofs mutants-eqy
 formal-pdr:
 	@$(MAKE) --no-print-directory formal-proofs FORMAL_TASKS="$(FORMAL_PDR_TASKS)" FORMAL_OUT=$(OUT)/formal-pdr
 
+formal-deep:
+	@tasks=$$(cd $(FORMAL_DIR) && sby --dumptasks $(FORMAL_FILE) | grep '_deep$$') || \
+	  { echo "formal-deep: no task named *_deep in $(FORMAL_DIR)/$(FORMAL_FILE)" >&2; exit 1; }; \
+	$(MAKE) --no-print-directory formal-proofs FORMAL_TASKS="$$(echo $$tasks)" FORMAL_OUT=$(OUT)/formal-deep
+
 formal-check-tools:
 	@for command in sby yosys yosys-abc yosys-smtbmc yices-smt2 eqy; do \
 	  command -v $$command > /dev/null || { echo "$$command is not installed" >&2; exit 1; }; \
 	done
 
+# Under make -j sby takes its processes from the job server and ignores -j.
 formal-proofs: formal-check-tools
 	@rm -rf $(FORMAL_OUT)
 	@mkdir -p $(FORMAL_OUT)
-	@printf '%s\n' $(FORMAL_TASKS) | xargs -P $(JOBS) -I{} sh -c \
-	  'cd $(FORMAL_DIR) && sby -f -d $(abspath $(FORMAL_OUT))/{} gdk_bufpath.sby {} > $(abspath $(FORMAL_OUT))/{}.log 2>&1' \
-	  || true
-	@failed=0; for task in $(FORMAL_TASKS); do \
-	  result=$$(grep -ho 'DONE ([A-Z]*, rc=[0-9]*)' $(FORMAL_OUT)/$$task.log 2> /dev/null | tail -1 || true); \
+	@defined=$$(cd $(FORMAL_DIR) && sby --dumptasks $(FORMAL_FILE)) || \
+	  { echo "formal: no task list of $(FORMAL_DIR)/$(FORMAL_FILE)"; exit 1; }; \
+	tasks=(); failed=0; \
+	for task in $(FORMAL_TASKS); do \
+	  if grep -qx "$$task" <<< "$$defined"; then tasks+=($$task); \
+	  else echo "$$task: failed, no such task in $(FORMAL_DIR)/$(FORMAL_FILE)"; failed=1; fi; \
+	done; \
+	if (($${#tasks[@]})); then \
+	  (cd $(FORMAL_DIR) && sby -f -j $(JOBS) --prefix $(abspath $(FORMAL_OUT))/task $(FORMAL_FILE) "$${tasks[@]}") \
+	    > $(FORMAL_OUT)/sby.log 2>&1 || true; \
+	else echo "formal: no task to run"; failed=1; fi; \
+	for task in "$${tasks[@]}"; do \
+	  log=$(FORMAL_OUT)/task_$$task/logfile.txt; \
+	  [ -f $$log ] || log=$(FORMAL_OUT)/sby.log; \
+	  result=$$(grep -ho 'DONE ([A-Z]*, rc=[0-9]*)' $$log 2> /dev/null | tail -1 || true); \
 	  if [ "$$result" = "DONE (PASS, rc=0)" ]; then echo "$$task: pass"; \
 	  elif grep -q "^$$task " $(FORMAL_KNOWN); then echo "$$task: known, $${result:-no result}"; \
-	  else echo "$$task: failed, $${result:-no result}, log in $(FORMAL_OUT)/$$task.log"; failed=1; fi; \
+	  else echo "$$task: failed, $${result:-no result}, log in $$log"; failed=1; fi; \
 	done; exit $$failed
 
 # COVERAGE
