@@ -28,6 +28,11 @@ SLANG_WAIVERS := $(wildcard rtl/lint/slang.f)
 
 export SIM_RUN SIM_RANDOM_INIT SIM_ERROR_REGEX SIM_BUILD_ERROR_REGEX
 
+# Each check of CI prints its wall time when it ends, pass or fail. The time counts from the start of make,
+# because make -j starts the checks side by side and a check may first wait for a job slot.
+MAKE_START := $(shell date +%s)
+ended       = echo "$(1): ended after $$(( $$(date +%s) - $(MAKE_START) )) s, exit $$status"
+
 .PHONY: all lint elab test test-unit test-top targets synth synth-unit pnr check-tools versions clean
 .PHONY: mutants mutants-all mutants-eqy coverage check-coverage-tools
 .PHONY: formal formal-proofs formal-pdr formal-deep formal-check-tools
@@ -37,7 +42,9 @@ export SIM_RUN SIM_RANDOM_INIT SIM_ERROR_REGEX SIM_BUILD_ERROR_REGEX
 all: lint test elab
 
 # LINT
-lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+lint:
+	+@status=0; $(MAKE) --no-print-directory $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) \
+	  || status=$$?; $(call ended,$@); exit $$status
 
 $(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%: rtl/$(TOP)_%.f $(LINT_WAIVERS)
 	verilator --lint-only -Wall --top-module $(TOP) --Mdir $(OUT)/lint/verilator-$* $(LINT_WAIVERS) -f $<
@@ -46,7 +53,8 @@ $(addprefix lint-slang-,$(BUILDS)): lint-slang-%: rtl/$(TOP)_%.f
 	slang --quiet -Werror --top $(TOP) $(addprefix -f ,$(SLANG_WAIVERS)) -f $<
 
 # ELABORATION
-elab: $(addprefix elab-,$(BUILDS))
+elab:
+	+@status=0; $(MAKE) --no-print-directory $(addprefix elab-,$(BUILDS)) || status=$$?; $(call ended,$@); exit $$status
 
 $(addprefix elab-,$(BUILDS)): elab-%: rtl/$(TOP)_%.f
 	@mkdir -p $(OUT)/elab
@@ -59,7 +67,8 @@ $(addprefix elab-,$(BUILDS)): elab-%: rtl/$(TOP)_%.f
 # SIMULATION
 # A runner takes a job server token for every process beyond its first, or serves JOBS slots itself without make -j.
 test:
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --timeout $(TIMEOUT) --build $(OUT)/tests $(T)
+	@status=0; $(PYTHON) dv/run_tests.py --jobs $(JOBS) --timeout $(TIMEOUT) --build $(OUT)/tests $(T) || status=$$?; \
+	$(call ended,$@); exit $$status
 
 test-unit:
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --timeout $(TIMEOUT) --build $(OUT)/tests unit
@@ -79,8 +88,8 @@ targets:
 # make mutants runs the rows of the units listed in dv/mutants/ci.txt, make mutants-all every row.
 # MUTANT_FLAGS=--record writes the results into the table.
 mutants:
-	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --table $(MUTANT_TABLE) \
-	  --out $(OUT)/mutants $(MUTANT_FLAGS)
+	@status=0; $(PYTHON) dv/mutants/run.py --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --table $(MUTANT_TABLE) \
+	  --out $(OUT)/mutants $(MUTANT_FLAGS) || status=$$?; $(call ended,$@); exit $$status
 
 mutants-all:
 	$(PYTHON) dv/mutants/run.py --all --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --table $(MUTANT_TABLE) \
@@ -107,7 +116,8 @@ FORMAL_PDR_TASKS := safety safety_pdr safety_pdr_plain order_pdr progress_pdr no
 FORMAL_KNOWN     := $(FORMAL_DIR)/known.txt
 FORMAL_OUT       := $(OUT)/formal
 
-formal: formal-proofs mutants-eqy
+formal:
+	+@status=0; $(MAKE) --no-print-directory formal-proofs mutants-eqy || status=$$?; $(call ended,$@); exit $$status
 
 formal-pdr:
 	@$(MAKE) --no-print-directory formal-proofs FORMAL_TASKS="$(FORMAL_PDR_TASKS)" FORMAL_OUT=$(OUT)/formal-pdr
@@ -175,14 +185,16 @@ coverage: check-coverage-tools
 	@status=0; $(PYTHON) dv/run_tests.py --simulator COV --jobs $(JOBS) --timeout $(COVERAGE_TIMEOUT) \
 	  --build $(COVERAGE_OUT) --known dv/known_failures.txt --known $(COVERAGE_KNOWN) $(T) || status=$$?; \
 	shopt -s nullglob; data=($(COVERAGE_OUT)/*/*.dat); \
-	if [ $${#data[@]} -eq 0 ]; then echo "coverage: no coverage data in $(COVERAGE_OUT)" >&2; exit 1; fi; \
+	if [ $${#data[@]} -eq 0 ]; then \
+	  echo "coverage: no coverage data in $(COVERAGE_OUT)" >&2; status=1; $(call ended,$@); exit 1; \
+	fi; \
 	verilator_coverage --write $(COVERAGE_OUT)/merged.dat --write-info $(COVERAGE_OUT)/merged.info "$${data[@]}"; \
 	$(PYTHON) dv/coverage/report.py --info $(COVERAGE_OUT)/merged.info --runs $(COVERAGE_OUT) \
 	  --exclusions $(COVERAGE_EXCLUSIONS) --points $(COVERAGE_POINTS) --readme README.rst \
 	  --filelist rtl/$(TOP)_default.f --line-limit $(COVERAGE_LINE_MIN) --branch-limit $(COVERAGE_BRANCH_MIN) \
 	  --output $(COVERAGE_OUT)/report.txt || status=1; \
 	if [ $$status -ne 0 ]; then echo "coverage: failed, see the runs above and $(COVERAGE_OUT)/report.txt" >&2; fi; \
-	exit $$status
+	$(call ended,$@); exit $$status
 
 check-coverage-tools:
 	@for command in verilator verilator_coverage $(PYTHON); do \
