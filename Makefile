@@ -123,6 +123,7 @@ formal-pdr:
 	@$(MAKE) --no-print-directory formal-proofs FORMAL_TASKS="$(FORMAL_PDR_TASKS)" FORMAL_OUT=$(OUT)/formal-pdr
 
 formal-deep:
+	@test -f $(FORMAL_DIR)/$(FORMAL_FILE) || { echo "formal-deep: no file $(FORMAL_DIR)/$(FORMAL_FILE)" >&2; exit 1; }
 	@tasks=$$(cd $(FORMAL_DIR) && sby --dumptasks $(FORMAL_FILE) | grep '_deep$$') || \
 	  { echo "formal-deep: no task named *_deep in $(FORMAL_DIR)/$(FORMAL_FILE)" >&2; exit 1; }; \
 	$(MAKE) --no-print-directory formal-proofs FORMAL_TASKS="$$(echo $$tasks)" FORMAL_OUT=$(OUT)/formal-deep
