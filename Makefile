@@ -43,7 +43,7 @@ all: lint test elab
 
 # LINT
 lint:
-	+@status=0; $(MAKE) --no-print-directory $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) \
+	@status=0; $(MAKE) --no-print-directory $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) \
 	  || status=$$?; $(call ended,$@); exit $$status
 
 $(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%: rtl/$(TOP)_%.f $(LINT_WAIVERS)
@@ -54,7 +54,7 @@ $(addprefix lint-slang-,$(BUILDS)): lint-slang-%: rtl/$(TOP)_%.f
 
 # ELABORATION
 elab:
-	+@status=0; $(MAKE) --no-print-directory $(addprefix elab-,$(BUILDS)) || status=$$?; $(call ended,$@); exit $$status
+	@status=0; $(MAKE) --no-print-directory $(addprefix elab-,$(BUILDS)) || status=$$?; $(call ended,$@); exit $$status
 
 $(addprefix elab-,$(BUILDS)): elab-%: rtl/$(TOP)_%.f
 	@mkdir -p $(OUT)/elab
@@ -117,7 +117,7 @@ FORMAL_KNOWN     := $(FORMAL_DIR)/known.txt
 FORMAL_OUT       := $(OUT)/formal
 
 formal:
-	+@status=0; $(MAKE) --no-print-directory formal-proofs mutants-eqy || status=$$?; $(call ended,$@); exit $$status
+	@status=0; $(MAKE) --no-print-directory formal-proofs mutants-eqy || status=$$?; $(call ended,$@); exit $$status
 
 formal-pdr:
 	@$(MAKE) --no-print-directory formal-proofs FORMAL_TASKS="$(FORMAL_PDR_TASKS)" FORMAL_OUT=$(OUT)/formal-pdr
