@@ -29,6 +29,7 @@ class gdk_tb_collector;
   int unsigned idle_slots;
   int unsigned data_slots;
   int unsigned rows_in_reset;
+  int record;  // file of +RECORD, 0 when off
 
   function new(virtual gdk_conc_if vif);
     this.vif = vif;
@@ -136,6 +137,12 @@ class gdk_tb_collector;
         end
       end
       checks++;
+    end
+
+    if (record != 0) begin
+      $fwrite(record, "row %0d cycle %0d", row, cycle);
+      for (int k = 0; k < 12; k++) $fwrite(record, " %h", vif.out_word[k]);
+      $fwrite(record, "\n");
     end
     row++;
   endfunction

@@ -295,6 +295,9 @@ class gdk_tb_scoreboard;
     end
     seen.module_index = slot.module_index;
     seen.crossing = slot.number;
+    if (collector.record != 0)
+      $fwrite(collector.record, "packet row %0d module %0d crossing %0d %s\n", seen.first_row,
+              slot.module_index, slot.number, seen_fate.name());
 
     // Decision, also before the comparison starts
     checks++;

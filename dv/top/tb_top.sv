@@ -186,10 +186,13 @@ module tb_top;
 `endif
 
   // TEST
+  int pins_file;  // file of +PINS, 0 when off
+
   initial begin
     gdk_tb_env env;
     gdk_tb_tests tests;
     string name;
+    string path;
 
     if (!$value$plusargs("TEST=%s", name)) name = "profiles";
     // Reset falls after time zero so that the asynchronous reset acts on a random initial state.
@@ -202,11 +205,38 @@ module tb_top;
     #1 conc_if.rst_n = 1'b0;
     env   = new(conc_if, i2c_if, upset_if);
     tests = new(env, name);
+    if ($value$plusargs("RECORD=%s", path)) begin
+      env.collector.record = $fopen(path, "w");
+      if (env.collector.record == 0) $fatal(1, "cannot write the record %s", path);
+    end
+    if ($value$plusargs("PINS=%s", path)) begin
+      pins_file = $fopen(path, "w");
+      if (pins_file == 0) $fatal(1, "cannot write the pin record %s", path);
+    end
     fork
       env.run();
     join_none
     tests.run();
+    if (env.collector.record != 0) begin
+      $fclose(env.collector.record);
+      env.collector.record = 0;
+    end
+    if (pins_file != 0) begin
+      $fclose(pins_file);
+      pins_file = 0;
+    end
     $finish;
+  end
+
+  // PIN RECORD
+  // The pins are written at the falling edge, where the flops of the RTL and of the cell models
+  // have both settled. This block stays behind the test's initial block, because a process
+  // declared before it would change the seed of its random numbers.
+  always @(negedge clk) begin
+    if (pins_file != 0)
+      $fwrite(pins_file, "%0d %b %b %b %b %b %h %h %h %b %h\n", cycle_count, conc_if.rst_n,
+              i2c_if.scl, i2c_if.sda, i2c_if.target_sda_low, conc_if.fc_strobe, conc_if.fc_word,
+              conc_if.lane_valid, conc_if.lane_word, conc_if.out_strobe, conc_if.out_word);
   end
 
 endmodule
