@@ -1,6 +1,7 @@
 # NETLIST SIGN-OFF
 # The Makefile's settings win where it sets them, the defaults below let this file run alone.
 SIM             ?= poppy sim
+SIM_RUN         ?= $(SIM) --threads 1 --cache {cache} -f {filelist} --top {top} --seed {seed}
 SIM_ERROR_REGEX ?= ^(ERROR|FATAL):|^[^ ]+:[0-9]+: error:|^poppy: error
 PDK_ROOT        ?= /opt/pdk
 OUT             ?= build
@@ -23,6 +24,9 @@ GATE_RESET_CROSSINGS ?= 200
 GATE_RESET_SEED      ?= 18
 GATE_MINIMAL_TEST    ?= mode_minimal
 GATE_MINIMAL_SEED    ?= 88
+GATE_COMPARE_TEST    ?= mode_buffer_reset
+GATE_COMPARE_SEED    ?= 92
+GATE_COMPARE_ARGS    ?=
 GATE_THREADS         ?= 2
 
 EQ_UNITS_FILE ?= syn/layout/units.txt
@@ -32,7 +36,7 @@ EQ_BUILD      ?= $(OUT)/eqcheck
 EQ_BUDGET     ?= 3600
 EQ_THREADS    ?= 2
 
-.PHONY: gate-top gate-xstart gate-modes gate-reset gate-top-minimal gate-modes-minimal gate-xstart-minimal pnr-equivalence pnr-equivalence-synth
+.PHONY: gate-top gate-xstart gate-modes gate-reset gate-compare gate-top-minimal gate-modes-minimal gate-xstart-minimal pnr-equivalence pnr-equivalence-synth
 
 # TOP-LEVEL NETLIST
 # run_gate: name, netlist, file list, top, seed, plusargs. The netlist runs in four states from x with the
@@ -54,6 +58,22 @@ define run_gate
 	echo "$(1): $$(grep -m 1 '^TEST PASSED' $(GATE_BUILD)/$(1)/sim.log) in $$(( $$(date +%s) - start )) s"
 endef
 
+# run_rtl: name, file list, top, seed, plusargs. The RTL runs with the command line of make test.
+define run_rtl
+	@rm -rf $(GATE_BUILD)/$(1)
+	@mkdir -p $(GATE_BUILD)/$(1)
+	@echo "$(1): $(3) $(5) on the RTL, log in $(GATE_BUILD)/$(1)/sim.log"
+	@start=$$(date +%s); status=0; \
+	$(subst {cache},$(GATE_BUILD)/$(1)/cache,$(subst {filelist},$(2),$(subst {top},$(3),$(subst {seed},$(4),$(SIM_RUN))))) \
+	  $(5) > $(GATE_BUILD)/$(1)/sim.log 2>&1 || status=$$?; \
+	if [ $$status -ne 0 ] || grep -Eq '$(SIM_ERROR_REGEX)' $(GATE_BUILD)/$(1)/sim.log \
+	  || ! grep -q '^TEST PASSED' $(GATE_BUILD)/$(1)/sim.log; then \
+	  grep -E -m 10 -A 1 '$(SIM_ERROR_REGEX)' $(GATE_BUILD)/$(1)/sim.log || tail -n 20 $(GATE_BUILD)/$(1)/sim.log; \
+	  echo "$(1): FAIL (exit $$status)"; exit 1; \
+	fi; \
+	echo "$(1): $$(grep -m 1 '^TEST PASSED' $(GATE_BUILD)/$(1)/sim.log) in $$(( $$(date +%s) - start )) s"
+endef
+
 # DEFAULT BUILD
 gate-top:
 	$(call run_gate,gate-top,$(GATE_NETLIST),dv/gate/tb_top_netlist.f,tb_top,$(GATE_SEED),+TEST=$(GATE_TEST) +CROSSINGS=$(GATE_CROSSINGS))
@@ -66,6 +86,22 @@ gate-modes:
 
 gate-reset:
 	$(call run_gate,gate-reset,$(GATE_NETLIST),dv/gate/tb_top_netlist.f,tb_top,$(GATE_RESET_SEED),+TEST=$(GATE_RESET_TEST) +CROSSINGS=$(GATE_RESET_CROSSINGS))
+
+# The RTL and the netlist run the same test and seed, and each writes the output rows and packet
+# decisions that the testbench sees. The two records must be identical.
+gate-compare:
+	@test -s $(GATE_NETLIST) || { echo "$@: FAIL, no netlist $(GATE_NETLIST), make synth writes it" >&2; exit 1; }
+	$(call run_rtl,$@/rtl,dv/top/tb_top_default.f,tb_top,$(GATE_COMPARE_SEED),$(strip +TEST=$(GATE_COMPARE_TEST) $(GATE_COMPARE_ARGS) +RECORD=$(GATE_BUILD)/$@/rtl/record.txt))
+	$(call run_gate,$@/netlist,$(GATE_NETLIST),dv/gate/tb_top_netlist.f,tb_top,$(GATE_COMPARE_SEED),$(strip +TEST=$(GATE_COMPARE_TEST) $(GATE_COMPARE_ARGS) +RECORD=$(GATE_BUILD)/$@/netlist/record.txt))
+	@for run in rtl netlist; do \
+	  test -s $(GATE_BUILD)/$@/$$run/record.txt || { echo "$@: FAIL, the $$run run wrote no record"; exit 1; }; \
+	  echo "$@: $$run $$(grep -m 1 '^full=' $(GATE_BUILD)/$@/$$run/sim.log)"; \
+	done
+	@if ! cmp -s $(GATE_BUILD)/$@/rtl/record.txt $(GATE_BUILD)/$@/netlist/record.txt; then \
+	  diff $(GATE_BUILD)/$@/rtl/record.txt $(GATE_BUILD)/$@/netlist/record.txt | head -n 20 || true; \
+	  echo "$@: FAIL, the records of the RTL and the netlist differ"; exit 1; \
+	fi
+	@echo "$@: PASS, $$(grep -c '^row' $(GATE_BUILD)/$@/rtl/record.txt) rows and $$(grep -c '^packet' $(GATE_BUILD)/$@/rtl/record.txt) decisions identical"
 
 # MINIMAL BUILD
 gate-top-minimal:
