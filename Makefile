@@ -250,7 +250,7 @@ pnr:
 	$(LAYOUT_TABLE) $(LAYOUT_OUT) $(LAYOUT_UNITS) || status=1; \
 	$(MAKE) --no-print-directory -k pnr-equivalence tmr-check-routed tmr-gate-routed || status=1; \
 	$(MAKE) --no-print-directory -k synth synth-minimal || status=1; \
-	$(MAKE) --no-print-directory -k gate-top gate-modes gate-reset gate-xstart gate-top-minimal gate-modes-minimal gate-xstart-minimal || status=1; \
+	$(MAKE) --no-print-directory -k gate-top gate-modes gate-reset gate-xstart gate-compare gate-top-minimal gate-modes-minimal gate-xstart-minimal || status=1; \
 	if [ $$status -ne 0 ]; then echo "pnr: FAIL"; else echo "pnr: every unit laid out, proved and tested"; fi; exit $$status
 
 $(addprefix pnr-,$(LAYOUT_UNITS)): pnr-%: $(LAYOUT)/units.txt $(LAYOUT)/config.mk $(LAYOUT)/units.mk $(LAYOUT)/constraints.sdc

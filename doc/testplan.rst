@@ -348,6 +348,7 @@ Target                     Netlist                                     Check
 ``gate-modes``             default build, ``make synth``               every mode on every module, checked by the model
 ``gate-reset``             default build, ``make synth``               a chip reset under traffic, checked by the model
 ``gate-xstart``            default build, ``make synth``               known outputs after a reset from x
+``gate-compare``           default build, ``make synth``, and the RTL  output rows and packet decisions the same as the RTL's
 ``gate-top-minimal``       minimal build, ``make synth-minimal``       one top-level run checked by the reference model
 ``gate-modes-minimal``     minimal build, ``make synth-minimal``       build register and modes that are not built
 ``gate-xstart-minimal``    minimal build, ``make synth-minimal``       known outputs after a reset from x
@@ -355,7 +356,7 @@ Target                     Netlist                                     Check
 ``pnr-equivalence-synth``  synthesized netlist of every laid-out unit  the same
 =========================  ==========================================  ====================================================
 
-The routed register file is ``build/pnr/regfile/final.v`` (``TMR_ROUTED``). ``GATE_NETLIST`` names another netlist for the targets of the default build, and ``GATE_MINIMAL_NETLIST`` one for those of the minimal build. ``make pnr`` synthesizes both builds and runs all six top-level netlist targets after the layouts.
+The routed register file is ``build/pnr/regfile/final.v`` (``TMR_ROUTED``). ``GATE_NETLIST`` names another netlist for the targets of the default build, and ``GATE_MINIMAL_NETLIST`` one for those of the minimal build. ``make pnr`` synthesizes both builds and runs all eight top-level netlist targets after the layouts.
 
 Copy count
 ~~~~~~~~~~
@@ -379,8 +380,11 @@ The netlist of ``gdk_conc`` and the cell models replace the RTL in ``tb_top``, a
 - ``gate-modes-minimal`` runs seed 88 with ``+TEST=mode_minimal`` on the netlist of the minimal build. It reads the build register, asks for the three modes that are not built, and checks the configuration error and the threshold packets that replace them under Poisson and saturated traffic.
 - ``gate-modes`` runs seed 71 with ``+TEST=mode_each`` and its default of 600 crossings, on 12 output lanes with Poisson traffic of mean 8 on every module. Modules 0, 1 and 2 start in best-choice (N of 6), super-trigger-cell and repeater mode (k of 3), so the first round has three different modes in one crossing. Each of the four rounds of 150 crossings moves every module one mode on, with N of 7, 10 and 13, until every module has run in every mode. The test fails unless the model expected a packet of each mode from each module.
 - ``gate-reset`` runs seed 18 with ``+TEST=reset_chip +CROSSINGS=200``. After 60 crossings of saturated traffic ``rst_n`` falls with packets in the buffer and on the output lanes. While it is low the strobe and the lanes are idle, no row may leave and the I2C target must not acknowledge a read. The strobe, the lanes and I2C start again in the first cycle after the reset. The first accesses read the chip id and a threshold at its reset value, and the phase error counter must be 0. The chip is then configured again and runs 200 crossings of Poisson traffic.
+- ``gate-compare`` runs seed 92 with ``+TEST=mode_buffer_reset`` and its default of 600 crossings twice, first on the RTL with the command line of ``make test`` and then on the netlist. It fails unless both runs pass and their records are identical. ``GATE_COMPARE_TEST``, ``GATE_COMPARE_SEED`` and ``GATE_COMPARE_ARGS`` set another run. Note that the two runs must take the same plusargs. At ``+CROSSINGS=200`` the last Poisson phase of this test is 400 crossings shorter, which leaves 400 fewer packets of each module and other full and truncated counts, while the rows before the drain are the same as at 600.
 
-``mode_buffer_reset`` runs the three optional modes together with buffer resets, but on 4 output lanes its fixed-length packets keep the buffer full and nearly every packet is truncated. A fault planted in the repeater codes and one in the super-trigger-cell indices both passed it on the RTL, while ``mode_each`` failed on both. The modes and the reset therefore run as two tests. The counter, link and buffer resets are not run on a netlist.
+With ``+RECORD=<file>`` the testbench writes one line for every output row, with its cycle and its twelve words in four states, and one for every packet decision, with its module, crossing and fate. The record is taken where the testbench samples, so a netlist run that shows its rows a cycle early or late, or an x in any word, fails the comparison even where the model passes both runs. ``+PINS=<file>`` writes every pin of ``gdk_conc`` at each falling edge, where the RTL and the cell models have both settled, and a ``diff`` of two such files gives the first cycle in which two runs part. Both are off by default.
+
+``mode_buffer_reset`` runs the three optional modes together with buffer resets, but on 4 output lanes its fixed-length packets keep the buffer full and nearly every packet is truncated. A fault planted in the repeater codes and one in the super-trigger-cell indices both passed it on the RTL, while ``mode_each`` failed on both. The modes and the reset therefore run as two tests. The counter and link resets are not run on a netlist, and the buffer resets run only in ``gate-compare``.
 
 Start from x
 ~~~~~~~~~~~~
@@ -418,6 +422,8 @@ Check                    Fault in the copy                                      
                          its value (its ``D`` tied to its ``Q``)                           of module 0 that is compared
 ``gate-reset``           the ``out_strobe`` flop without reset, its ``D`` kept             fails on a row sent in reset
 ``gate-xstart``          the ``out_strobe`` flop without reset, holding its value          fails in the first reset cycle
+``gate-compare``         bit 0 of lane 11 of ``out_word`` without reset, holding its x     both runs pass, the records differ
+                                                                                           from row 0
 ``gate-xstart-minimal``  the ``out_strobe`` flop without reset, holding its value          fails in the first reset cycle
 ``pnr-equivalence``      one NAND2 of the timing unit replaced by a NOR2                   not equivalent (exit 1)
 =======================  ================================================================  ==================================
@@ -438,6 +444,7 @@ Target                     Result                                               
 ``gate-modes``             passed, 98,864 checks                                   1 min 16 s
 ``gate-reset``             passed, 314,031 checks                                  3 min 50 s
 ``gate-xstart``            passed, 171 checks                                      9 s
+``gate-compare``           7,432 rows and 22,180 decisions identical               3 min 57 s
 ``gate-top-minimal``       passed, 42,281 checks                                   41 s
 ``gate-modes-minimal``     passed, 92,487 checks                                   36 s
 ``gate-xstart-minimal``    passed, 171 checks                                      6 s
@@ -701,6 +708,6 @@ Known gaps
 - The coverage runs draw their random numbers in Verilator, so from the same seeds they take other stimulus than the runs of ``make test``, and no coverage is counted on the simulator's runs.
 - Every formal property is proved only to a bound of 11 to 14 cycles from reset. Neither the k-induction of properties 1 to 4 nor PDR on any property has closed within its time limit (see `Formal proofs`_).
 - The register file, the aligner and the buffer are laid out at reduced sizes (see Gandaki-CONC layout), so their routed netlists are proved and tested at those sizes only. The routed chip is proved only unit by unit, and no make target proves the synthesized chip as a whole.
-- The top-level netlist tests are five runs of four tests, ``profiles`` on both builds, ``mode_each`` and ``reset_chip`` on the default build and ``mode_minimal`` on the minimal build. They run without timing (``-nospecify``) and without forced upsets, and the only reset under traffic among them is the chip reset. The testbench reads the output words as two-state values, so an x on ``out_word`` is caught only where it changes a compared value.
+- The top-level netlist tests are six runs of five tests, ``profiles`` on both builds, ``mode_each``, ``reset_chip`` and ``mode_buffer_reset`` on the default build and ``mode_minimal`` on the minimal build. They run without timing (``-nospecify``) and without forced upsets, and the only resets under traffic among them are the chip reset and the buffer resets of ``gate-compare``. The testbench reads the output words as two-state values, so outside ``gate-compare`` an x on ``out_word`` is caught only where it changes a compared value.
 - The packer, the allocator, the best-choice unit and the I2C target are proved with the x of their RTL as a don't-care. In the packer and the allocator it comes from a read of a three-entry array with the index 3, which neither the module index nor the grant outcome can hold. In the other two it appears only in the reference that synthesis writes and reaches no register.
 - The copy count does not check the voter, which only the gate-level upset test covers.
