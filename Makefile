@@ -161,7 +161,8 @@ formal-proofs: formal-check-tools
 # Verilator runs every test of make test once more, because the simulator counts no line or branch coverage.
 # The runner translates each file list once into {cache}, compiles it there with COV_COMPILE and gives every run
 # its own data file. The translation is one job of the pool, and the compiling make takes as many jobs as the
-# pool has free.
+# pool has free. Verilator would join the C++ of a one-job translation into a single file, which one compiler
+# then spends most of the build on, so --output-groups 0 keeps the files apart.
 COVERAGE_OUT        := $(OUT)/coverage
 COVERAGE_CONTROL    := dv/coverage/verilator.vlt
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
@@ -172,7 +173,7 @@ COVERAGE_BRANCH_MIN := 90
 COVERAGE_OPT        ?= -O1
 
 COV_BUILD       := verilator --cc --exe --main --timing --assert --coverage-line --x-initial unique -Wno-fatal \
-                   -j 1 --top-module {top} --Mdir {cache} -o sim $(COVERAGE_CONTROL) -f {filelist}
+                   -j 1 --output-groups 0 --top-module {top} --Mdir {cache} -o sim $(COVERAGE_CONTROL) -f {filelist}
 COV_COMPILE     := $(MAKE) -C {cache} -f V{top}.mk OPT_FAST=$(COVERAGE_OPT) OPT_GLOBAL=$(COVERAGE_OPT)
 COV_RUN         := {cache}/sim +verilator+seed+{seed} +verilator+coverage+file+{run}.dat
 COV_RANDOM_INIT := +verilator+rand+reset+2
