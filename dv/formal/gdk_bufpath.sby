@@ -10,6 +10,10 @@ safety_pdr_plain pdr
 order_pdr pdr
 progress_pdr pdr
 nodrop_pdr pdr
+safety_deep deep
+nodrop_deep deep
+order_deep deep
+progress_deep deep
 
 [options]
 proof: mode prove
@@ -25,12 +29,16 @@ bounded: timeout 1200
 cover: timeout 1200
 pdr: mode prove
 pdr: timeout 600
+deep: mode bmc
+deep: depth 30
+deep: timeout 3600
 
 [engines]
 proof: smtbmc yices
 bounded: abc bmc3
 cover: smtbmc yices
 pdr: abc pdr
+deep: smtbmc bitwuzla
 
 [script]
 safety: read_slang -D FORMAL -G PROVE=7'b0001111 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
@@ -44,6 +52,10 @@ safety_pdr_plain: read_slang -D FORMAL -G PROVE=7'b0001111 -G STRENGTHEN=0 --top
 order_pdr: read_slang -D FORMAL -G PROVE=7'b0010000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
 progress_pdr: read_slang -D FORMAL -G PROVE=7'b0100000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
 nodrop_pdr: read_slang -D FORMAL -D VALID_CONFIG -G PROVE=7'b1000000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+safety_deep: read_slang -D FORMAL -G PROVE=7'b0001111 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+nodrop_deep: read_slang -D FORMAL -D VALID_CONFIG -G PROVE=7'b1000000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+order_deep: read_slang -D FORMAL -G PROVE=7'b0010000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+progress_deep: read_slang -D FORMAL -G PROVE=7'b0100000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
 prep -top gdk_bufpath_formal
 
 [files]
