@@ -4,7 +4,10 @@ import array
 import atexit
 import fcntl
 import fnmatch
+import itertools
+import math
 import os
+import queue
 import re
 import select
 import shlex
@@ -17,7 +20,6 @@ import termios
 import threading
 import time
 from collections import namedtuple
-from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 DIRECTIVE = re.compile(r"#\s*(dut|filelist)\s*:\s*(\S+)\s*$")
@@ -394,26 +396,47 @@ def main():
 
     # RUN
     # With a build command every file list is built first. Without one the first run of a list compiles the
-    # image, and the other runs of the list start after it.
+    # image, and the other runs of the list start after it. The waiting runs of all lists take turns, the first
+    # run of every list before the second of any, so that the runs of a list built late do not queue behind
+    # every run of the lists built before it.
     building = bool(simulator["BUILD"])
     slots = Slots(arguments.jobs)
-    with ThreadPoolExecutor(max_workers=max(1, arguments.jobs)) as pool:
-        def submit(run):
-            return pool.submit(slots.run, execute, run, root, simulator, arguments.timeout)
+    waiting, finished, order = queue.PriorityQueue(), queue.Queue(), itertools.count()
 
-        ordered = sorted(groups.values(), key=len, reverse=True)
-        heads = {(pool.submit(slots.run, build_image, runs, root, simulator, arguments.build_timeout, slots) if building
-                  else submit(runs[0])): runs[0 if building else 1:] for runs in ordered}
-        followers = []
-        for future in as_completed(heads):
-            result = future.result()
-            statuses.append(report(*result, build=building))
-            if building and not result[1]:
-                reason = f"no image, see {os.path.relpath(result[4], root)}"
-                statuses += [report(run.name, False, reason, 0.0, run.log) for run in heads[future]]
-            else:
-                followers += [submit(run) for run in heads[future]]
-        statuses += [report(*future.result()) for future in as_completed(followers)]
+    def work():
+        while (job := waiting.get())[2]:
+            kind, runs = job[2]
+            try:
+                if kind == "build":
+                    result = slots.run(build_image, runs, root, simulator, arguments.build_timeout, slots)
+                else:
+                    result = slots.run(execute, runs[0], root, simulator, arguments.timeout)
+            except Exception as error:
+                result = error
+            finished.put((kind, runs, result))
+
+    workers = [threading.Thread(target=work, daemon=True) for _ in range(max(1, arguments.jobs))]
+    for worker in workers:
+        worker.start()
+    for runs in sorted(groups.values(), key=len, reverse=True):
+        waiting.put((0, next(order), ("build" if building else "head", runs)))
+    pending = len(groups)
+    while pending:
+        kind, runs, result = finished.get()
+        pending -= 1
+        if isinstance(result, Exception):
+            raise result
+        statuses.append(report(*result, build=kind == "build"))
+        if kind == "build" and not result[1]:
+            reason = f"no image, see {os.path.relpath(result[4], root)}"
+            statuses += [report(run.name, False, reason, 0.0, run.log) for run in runs]
+            continue
+        followers = runs if kind == "build" else runs[1:] if kind == "head" else []
+        for turn, run in enumerate(followers, start=1):
+            waiting.put((turn, next(order), ("run", [run])))
+        pending += len(followers)
+    for worker in workers:
+        waiting.put((math.inf, next(order), None))
 
     # SUMMARY
     lists = " and ".join(known_lists)
