@@ -475,7 +475,7 @@ The time of each unit is the time of its proof in the equivalence checker. Every
 Formal proofs
 -------------
 
-The allocator, the shared buffer and the output formatter are proved together in the proof build (two modules, 16 words, 8 banks, 8 output lanes, packets of at most 6 words). The harness ``dv/formal/gdk_bufpath_formal.sv`` wires them as the top level does and adds a packer stand-in that requests, takes the response and writes the granted packets. The properties sit in the checker ``dv/formal/gdk_bufpath_check.sv``. Each is written once as the single expression that the proof reads and once as an implication for the simulator, and the checker runs in every buffer-path unit test and every top-level test of both builds. ``make formal`` runs the SymbiYosys tasks of ``dv/formal/gdk_bufpath.sby``, ``JOBS`` at a time, and then ``make mutants-eqy``.
+The allocator, the shared buffer and the output formatter are proved together in the proof build (two modules, 16 words, 8 banks, 8 output lanes, packets of at most 6 words). The harness ``dv/formal/gdk_bufpath_formal.sv`` wires them as the top level does and adds a packer stand-in that requests, takes the response and writes the granted packets. The properties sit in the checker ``dv/formal/gdk_bufpath_check.sv``. Each is written once as the single expression that the proof reads and once as an implication for the simulator, and the checker runs in every buffer-path unit test and every top-level test of both builds. ``make formal`` runs the bounded tasks and the cover task of ``dv/formal/gdk_bufpath.sby`` in one SymbiYosys call, side by side, and ``make mutants-eqy`` beside them. A task named in ``FORMAL_TASKS`` that the file does not define fails the target.
 
 Everything else is a free input: the settings at reset and at every switch (invalid ones included), buffer resets, requests, kept counts, every packet word, the status-word inputs, and the choice of the watched word. The assumptions are these:
 
@@ -518,6 +518,10 @@ Property                                           Task                  Result 
 6. Progress: a written word leaves by the          ``progress``          bounded, 12 cycles  bmc3
    ``K``-th row counted from its visibility row
 7. No drop under a valid configuration             ``nodrop``            bounded, 14 cycles  bmc3
+1 to 4, to 30 cycles                               ``safety_deep``       14 cycles, 3600 s   bitwuzla
+5, to 30 cycles                                    ``order_deep``        14 cycles, 3600 s   bitwuzla
+6, to 30 cycles                                    ``progress_deep``     17 cycles, 3600 s   bitwuzla
+7, to 30 cycles                                    ``nodrop_deep``       22 cycles, 3600 s   bitwuzla
 5, unbounded                                       ``order_pdr``         not closed, 600 s   pdr
 6, unbounded                                       ``progress_pdr``      not closed, 600 s   pdr
 7, unbounded                                       ``nodrop_pdr``        not closed, 600 s   pdr
@@ -529,7 +533,9 @@ Task ``safety`` tries to prove properties 1 to 4 unbounded by k-induction at dep
 
 The tasks ending in ``_pdr`` try the same properties unbounded with ABC's property-directed reachability (``abc pdr`` in prove mode), each with a limit of 600 seconds. Task ``safety_pdr`` keeps the strengthening invariants as assertions, so PDR has to prove them too, and ``safety_pdr_plain`` leaves them out. The other three follow no invariants, as their bounded tasks do. Every one of the five tasks reached its limit without a result (601 to 602 seconds each, run three at a time on the same machine), and none found a counterexample. ABC works on every assertion separately, and its log shows some of them closing before the limit (11 of 34 in ``safety_pdr``, 7 of 19 in ``safety_pdr_plain``, 3 of 5 in ``progress_pdr``, 3 of 7 in ``order_pdr`` and 3 of 6 in ``nodrop_pdr``). Those are the buffer's own assertions, four of the invariants (the request pipeline, the stage, the counts and the pending words), the drain reports of property 3 and the exact occupancy of module index 2. The limits, the caps, the exact occupancy of modules 0 and 1, isolation, order, progress and no-drop stayed open. SymbiYosys gives no result for a task that times out, so we count none of them as proved. The tasks that did not close are listed in ``dv/formal/known.txt`` and reported as known.
 
-The PDR tasks run in ``make formal-pdr``, which CI does not run, because each of them runs to its limit of 600 seconds. ``make formal`` runs the other tasks, of which only ``safety`` runs to its limit. The bounded tasks took 36 to 106 seconds each. ``make mutants-eqy`` took 33 minutes with one job on a loaded machine, so ``make formal`` runs well past the ten minutes it aims at.
+The tasks ending in ``_deep`` run the bounded properties to 30 cycles from reset, several wraps of the 16-word buffer, with smtbmc and bitwuzla and a limit of 3600 seconds each. They use the same harness, property bits and settings as the bounded tasks of CI. None reached 30 cycles. Run four at a time for an hour at low priority on a machine loaded to 11 to 63 processes, they held to 14, 14, 17 and 22 cycles, and each later step took about twice the time of the one before (step 13 of ``order_deep`` alone took 582 CPU seconds). Before the deep runs, each engine was given 540 seconds on property 5 at depth 30: ``abc bmc3`` (also after ``dc2`` and after ``dc2; scorr``) and smtbmc with bitwuzla reached 11 cycles, smtbmc with yices and ``btormc`` 10, and smtbmc with boolector 9, and the time of a step doubled from step 9 on with every engine. The deep tasks are listed in ``dv/formal/known.txt`` and run in ``make formal-deep``, outside CI.
+
+Task ``safety`` and the PDR tasks run in ``make formal-pdr``, which CI does not run, because each of them runs to its limit of 600 seconds without closing. ``make formal`` runs the bounded tasks and the cover task. Their run times are given in `CI run time`_.
 
 The cover statements show that each antecedent is reached. Task ``cover`` runs them from reset to a depth of 24 cycles with any settings.
 
@@ -623,7 +629,7 @@ error       the row could not be applied, or the run failed without an error lin
 
 The runner prints one line per row and then ``N killed, N survived, N waived``, and each copy keeps its logs under ``build/mutants/<id>/tests/``. A survivor gets a new test, or is proved equivalent to the unmutated RTL with eqy, and its waiver then starts with ``equivalent``. At most two rows may carry any other waiver, and the runner fails if more do.
 
-``make mutants-eqy`` proves every row marked equivalent. For each one eqy compares the module of the row's file with the fault against the same module without it, both read with yosys-slang and with the assertions left out. Only that file differs, so the modules below it are the same on both sides and are kept as black boxes. Only ports and flops are matched by name, because an internal net may differ where no flop or output can see it. A proof takes a few minutes, so CI does not run it.
+``make mutants-eqy`` proves every row marked equivalent. For each one eqy compares the module of the row's file with the fault against the same module without it, both read with yosys-slang and with the assertions left out. Only that file differs, so the modules below it are the same on both sides and are kept as black boxes. Only ports and flops are matched by name, because an internal net may differ where no flop or output can see it. ``make formal`` runs it, with the rows side by side in ``build/mutants-eqy``, because ``make mutants`` clears ``build/mutants/<id>`` of each row while it runs.
 
 A unit joins ``dv/mutants/ci.txt`` in the landing where its own tests first pass, and its rows then run in CI.
 
@@ -699,14 +705,54 @@ Cover points hit                           96 of 96, the rarest           every 
                                            ``command_2`` once
 =========================================  =============================  ================  ==================
 
-``make coverage JOBS=3`` took 55 minutes and 149 CPU minutes on a machine that other work loaded to 15 to 35 processes, and about 25 of the 55 minutes went into the 17 builds. A chip-level build takes 5 to 9 minutes with one job, and so do the unit builds of the register file, best choice and super trigger cell, whose testbench and unit compile into one large function. A top-level run takes 25 to 90 seconds in Verilator, and a register test about 4 minutes, two to three times as long as in the simulator.
+Each of the 17 models is translated by one Verilator job and its C++ files are then compiled side by side with the free slots of the pool. A chip-level model takes about 1.5 CPU minutes to translate and about 10 to compile at ``-O1``. The unit models of the register file, best choice and super trigger cell compile their testbench and unit into one large function and take 5 to 9 minutes whatever the jobs. A top-level run takes 20 to 60 CPU seconds in Verilator, and a register test 2 to 4 minutes against about 26 seconds in the simulator. `CI run time`_ gives the time of the whole target.
+
+CI run time
+-----------
+
+``.ci/run`` starts the six checks of CI in one ``make -k -j N --output-sync=target``, with ``N`` the number of cores, or fewer where the memory gives less than 2.5 GiB a job (the largest single process of a run held 2.4 GiB), and they share its ``N`` job slots. ``dv/run_tests.py`` and ``dv/mutants/run.py`` take a token from the job server of make for every simulation, build or proof they start beyond their first, SymbiYosys takes its processes from the same job server, and the C++ compile of each Verilator model and each eqy proof borrow their jobs from the runner's slots through a fifo of the runner's own, which counts every token it lends and takes them all back when the compile or proof ends, also after a time-out. Run by hand without ``-j``, a runner serves ``JOBS`` slots itself. The waiting runs of all file lists take turns, so the register tests, whose model is built late, do not wait behind every top-level run. Each check prints its wall time when it ends, counted from the start of make, and ``.ci/run`` then prints the total wall time, the peak of ``MemTotal`` less ``MemAvailable`` sampled every 2 seconds, and the CPU seconds of the whole run from ``/usr/bin/time -v``.
+
+Before the change, the checks ran one after another, each with 8 jobs of its own. We timed them that way on a clean clone of the release with an empty ``HOME``, on a machine that other work loaded to 20 to 60 processes, so the wall times are long and the CPU seconds are the figures to compare.
+
+=========  =========  ===========  ===============================================================================
+Check      Wall       CPU          Where the time went
+=========  =========  ===========  ===============================================================================
+lint       34 s       35 s         Verilator and slang, both builds
+test       9 min 16   3,167 s      top-level runs 87 % of the run time, register tests 10 %, unit tests 3 %, image
+                                   builds about 5 s in all
+elab       1 s        1 s
+mutants    42 s       93 s         18 tests on the unmutated RTL, then 30 rows
+coverage   47 min 1   12,197 s     17 Verilator builds with one compiler each, 6,969 s added up (the register and
+                                   top-level models 3,196 s, best choice 1,036 s, super trigger cell 733 s), the
+                                   top-level runs 9,787 s, the register tests 4,236 s and the unit runs 177 s
+formal     stopped    933 s        the bounded tasks 2 to 5 minutes each side by side, ``safety`` to its limit of
+                                   600 s, then the equivalence proofs one row at a time (M04 30 s, M18 224 s, M25
+                                   6 s, M21 stopped)
+=========  =========  ===========  ===============================================================================
+
+The run was stopped in the proof of M21, which alone took 32 minutes with 2 jobs in another run on the loaded machine. It splits into 1,834 eqy partitions of one yosys process each, two of which take about 28 CPU seconds and 600 MB.
+
+Five things changed. The checks share one pool, so a core that one check leaves free goes to another. The runs of all file lists take turns. ``safety``, which runs to its limit of 600 seconds without closing, left ``make formal`` for ``make formal-pdr``. Verilator joins the C++ of a one-job translation into one file, on which a single compiler spent most of the 10 to 17 minutes of each chip-level build in the run above, so the translation now keeps the files apart (``--output-groups 0``) and the compile takes the free slots of the pool. The equivalence proofs of the mutation rows run side by side. Every test, coverage run, mutation row and proof task of CI other than ``safety`` is still run. The runs of ``make test`` build their images in about a second each, and the 18 tests that ``make mutants`` runs on the unmutated RTL repeat runs of ``make test`` for about 18 seconds, so neither was changed. The compile of the Verilator models stays at ``-O1``. At ``-O0`` a top-level run took about 8 times as long, and at ``-O2`` it was no faster while the compile took 1.65 times the CPU.
+
+=======================================  ==========  ===========  ===========  ======================================
+Run of ``.ci/run``                       Wall        CPU          Peak memory  Conditions
+=======================================  ==========  ===========  ===========  ======================================
+checks one after another (release)       over 72     16,426 s     not taken    loaded machine, formal stopped
+                                         minutes     before the
+                                                     stop
+one pool, lists in build order           33 min 14   13,929 s     6,382 MiB    four low-priority proofs on the
+                                                                               machine for its first 20 minutes
+one pool, runs of the lists take turns   32 min 54   15,562 s     4,972 MiB    nothing else on the machine
+=======================================  ==========  ===========  ===========  ======================================
+
+In the run with the lists in build order, formal ended after 8 min 53 s, test after 24 min 4 and coverage after 33 min 14, and the register tests in Verilator ran last, alone on the machine for the final 6 minutes. The peak memory counts every process on the machine, and the largest single process held 2.4 GiB. In the run with turns, formal ended after 16 min 26 s, test after 21 min 59 and coverage after 32 min 54, and the last register test ended 6 minutes before the last top-level run. The CPU seconds of the checks, 29 and 32 minutes of 8 cores in the two runs, put the floor of ``.ci/run`` at about the half hour, because every run of the simulator also keeps helper threads busy, and half of them went into the top-level and register runs in Verilator (4,682 and 2,315 s of run time), where a register test takes 2 to 4 minutes against 26 seconds in the simulator.
 
 Known gaps
 ----------
 
-- ``make coverage`` has been timed at 3 jobs on a loaded machine only. It used 149 CPU minutes there, so it will not fit in 15 minutes at 8 jobs unless the builds and the register tests get faster.
+- ``make coverage`` takes about two thirds of the CPU time of CI, and half of CI goes into the top-level and register runs in Verilator. The register tests run about six times as long there as in the simulator, and we have not found why.
 - The coverage runs draw their random numbers in Verilator, so from the same seeds they take other stimulus than the runs of ``make test``, and no coverage is counted on the simulator's runs.
-- Every formal property is proved only to a bound of 11 to 14 cycles from reset. Neither the k-induction of properties 1 to 4 nor PDR on any property has closed within its time limit (see `Formal proofs`_).
+- Every formal property is proved only to a bound of 11 to 14 cycles from reset in CI, and to 14 to 22 cycles by ``make formal-deep``, short of its 30. Neither the k-induction of properties 1 to 4 nor PDR on any property has closed within its time limit (see `Formal proofs`_).
 - The register file, the aligner and the buffer are laid out at reduced sizes (see Gandaki-CONC layout), so their routed netlists are proved and tested at those sizes only. The routed chip is proved only unit by unit, and no make target proves the synthesized chip as a whole.
 - The top-level netlist tests are six runs of five tests, ``profiles`` on both builds, ``mode_each``, ``reset_chip`` and ``mode_buffer_reset`` on the default build and ``mode_minimal`` on the minimal build. They run without timing (``-nospecify``) and without forced upsets, and the only resets under traffic among them are the chip reset and the buffer resets of ``gate-compare``. The testbench reads the output words as two-state values, so outside ``gate-compare`` an x on ``out_word`` is caught only where it changes a compared value.
 - The packer, the allocator, the best-choice unit and the I2C target are proved with the x of their RTL as a don't-care. In the packer and the allocator it comes from a read of a three-entry array with the index 3, which neither the module index nor the grant outcome can hold. In the other two it appears only in the reference that synthesis writes and reaches no register.
