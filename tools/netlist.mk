@@ -39,17 +39,14 @@ EQ_THREADS    ?= 2
 .PHONY: gate-top gate-xstart gate-modes gate-reset gate-compare gate-top-minimal gate-modes-minimal gate-xstart-minimal pnr-equivalence pnr-equivalence-synth
 
 # TOP-LEVEL NETLIST
-# run_gate: name, netlist, file list, top, seed, plusargs. The netlist runs in four states from x with the
-# cell models.
-define run_gate
-	@test -s $(2) || { echo "$(1): FAIL, no netlist $(2), make synth or make synth-minimal writes it" >&2; exit 1; }
+# run_sim: name, what runs, command. The command writes its log into a folder of its own, and the run passes
+# only with exit 0, no error message and a TEST PASSED line.
+define run_sim
 	@rm -rf $(GATE_BUILD)/$(1)
 	@mkdir -p $(GATE_BUILD)/$(1)
-	@echo "$(1): $(4) $(6) on $(2), log in $(GATE_BUILD)/$(1)/sim.log"
+	@echo "$(1): $(2), log in $(GATE_BUILD)/$(1)/sim.log"
 	@start=$$(date +%s); status=0; \
-	$(SIM) --threads 1 --build-threads $(GATE_THREADS) --cache $(GATE_BUILD)/$(1)/cache -f $(3) $(2) \
-	  $(CELL_MODELS) -nospecify --timescale 1ns/1ps --top $(4) --seed $(5) $(6) \
-	  > $(GATE_BUILD)/$(1)/sim.log 2>&1 || status=$$?; \
+	$(3) > $(GATE_BUILD)/$(1)/sim.log 2>&1 || status=$$?; \
 	if [ $$status -ne 0 ] || grep -Eq '$(SIM_ERROR_REGEX)' $(GATE_BUILD)/$(1)/sim.log \
 	  || ! grep -q '^TEST PASSED' $(GATE_BUILD)/$(1)/sim.log; then \
 	  grep -E -m 10 -A 1 '$(SIM_ERROR_REGEX)' $(GATE_BUILD)/$(1)/sim.log || tail -n 20 $(GATE_BUILD)/$(1)/sim.log; \
@@ -58,20 +55,19 @@ define run_gate
 	echo "$(1): $$(grep -m 1 '^TEST PASSED' $(GATE_BUILD)/$(1)/sim.log) in $$(( $$(date +%s) - start )) s"
 endef
 
+# run_gate: name, netlist, file list, top, seed, plusargs. The netlist runs in four states from x with the
+# cell models.
+define run_gate
+	@test -s $(2) || { echo "$(1): FAIL, no netlist $(2), make synth or make synth-minimal writes it" >&2; exit 1; }
+	$(call run_sim,$(1),$(4) $(6) on $(2),$(SIM) --threads 1 --build-threads $(GATE_THREADS) \
+	  --cache $(GATE_BUILD)/$(1)/cache -f $(3) $(2) $(CELL_MODELS) -nospecify --timescale 1ns/1ps --top $(4) \
+	  --seed $(5) $(6))
+endef
+
 # run_rtl: name, file list, top, seed, plusargs. The RTL runs with the command line of make test.
 define run_rtl
-	@rm -rf $(GATE_BUILD)/$(1)
-	@mkdir -p $(GATE_BUILD)/$(1)
-	@echo "$(1): $(3) $(5) on the RTL, log in $(GATE_BUILD)/$(1)/sim.log"
-	@start=$$(date +%s); status=0; \
-	$(subst {cache},$(GATE_BUILD)/$(1)/cache,$(subst {filelist},$(2),$(subst {top},$(3),$(subst {seed},$(4),$(SIM_RUN))))) \
-	  $(5) > $(GATE_BUILD)/$(1)/sim.log 2>&1 || status=$$?; \
-	if [ $$status -ne 0 ] || grep -Eq '$(SIM_ERROR_REGEX)' $(GATE_BUILD)/$(1)/sim.log \
-	  || ! grep -q '^TEST PASSED' $(GATE_BUILD)/$(1)/sim.log; then \
-	  grep -E -m 10 -A 1 '$(SIM_ERROR_REGEX)' $(GATE_BUILD)/$(1)/sim.log || tail -n 20 $(GATE_BUILD)/$(1)/sim.log; \
-	  echo "$(1): FAIL (exit $$status)"; exit 1; \
-	fi; \
-	echo "$(1): $$(grep -m 1 '^TEST PASSED' $(GATE_BUILD)/$(1)/sim.log) in $$(( $$(date +%s) - start )) s"
+	$(call run_sim,$(1),$(3) $(5) on the RTL,$(subst {cache},$(GATE_BUILD)/$(1)/cache,$(subst {filelist},$(2),$(subst \
+	  {top},$(3),$(subst {seed},$(4),$(SIM_RUN))))) $(5))
 endef
 
 # DEFAULT BUILD
