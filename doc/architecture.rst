@@ -34,8 +34,9 @@ Packer                      ``gdk_packer``, ``gdk_compact``,            two comp
                             ``gdk_pack_words``
 Allocator                   ``gdk_alloc``                               reservations, pool, caps, rotating grant, occupancy
 Shared buffer               ``gdk_buffer``, ``gdk_buffer_bank``         circular word FIFO over banks of flops, the bank being the
-                                                                        memory wrapper
-Output formatter            ``gdk_outfmt``                              striping, idle and status words, buffer-reset flush and switch
+                                                                        memory wrapper, SECDED encoders and the error injection
+Output formatter            ``gdk_outfmt``, ``gdk_ecc_dec``             striping, idle and status words, buffer-reset flush and switch,
+                                                                        SECDED decoding, voting and error counts
 Synchronizers               ``gdk_reset_sync``, ``gdk_sync_2ff``        the only synchronizers in the design
 ==========================  ==========================================  ==============================================================
 
@@ -198,13 +199,24 @@ Repeater
 Shared buffer
 -------------
 
-The buffer is a circular FIFO of 32-bit words over 12 banks. Word address ``x`` lives in bank ``x mod 12`` at row ``x / 12``, which gives 32 rows in the default build. Head and tail are kept as bank and row indices that advance with wrap, so no divider is needed. Every word is stored with its 2-bit module tag and a start-of-packet bit.
+The buffer is a circular FIFO of 32-bit words over 12 banks. Word address ``x`` lives in bank ``x mod 12`` at row ``x / 12``, which gives 32 rows in the default build. Head and tail are kept as bank and row indices that advance with wrap, so no divider is needed. Every word is stored as a 48-bit entry with the 7 check bits of a SECDED code and three copies each of its 2-bit module tag and its start-of-packet bit.
 
 We build the banks from flops. A write group holds up to two packets and 42 consecutive words, which puts up to four words into one bank in one cycle. An SRAM macro would need four write ports for that. Each bank has four write ports, and port ``p`` of bank ``b`` takes word ``k + 12p`` of the group, with ``k = (b - tail bank) mod 12``. Banks below the tail's bank take their words one row further on. The data flops of ``gdk_buffer_bank`` have no reset, because the head and tail say which words are valid.
 
 The packet lengths arrive late in the write cycle, so they only select data that is already in place. Each packet is rotated by the tail's bank from registers, and packet 1 is turned by the length of packet 0 modulo 12 with a one-hot select. The ports of a bank take packet 0 up to the number of its words in that bank and packet 1 after it. That number comes from comparing the length of packet 0 with the group word of each port, which is registered together with the tail. A port is enabled when its word is free at the start of the cycle, from a free-word register kept beside the stored count, and the words behind the group take data that the reader never shows. A write group must therefore fit the words free at the start of its cycle without the words popped in the same cycle. The allocator guarantees this, because it counts a word until the formatter reports it drained, which is after the pop.
 
-The read port returns up to 12 consecutive visible words from the head, one per bank, with their tags and start bits. A discard drops all stored words and the write group of that cycle at the end of the cycle, and the next response reports how many unstarted packets of each module were dropped.
+The read port returns up to 12 consecutive visible entries from the head, one per bank, as they are stored. A discard drops all stored words and the write group of that cycle at the end of the cycle, leaves the write address where it is, and the next response reports how many unstarted packets of each module were dropped. An injection does not act on a group that arrives in a discard cycle.
+
+Buffer ECC
+~~~~~~~~~~
+
+The code is a Hsiao-style SECDED code over 32 data bits with 7 check bits. Every data column has weight three, so a single error gives an odd syndrome and a double error an even one, and the decoder needs no overall parity bit. The encoders sit on the write side ahead of the rotation, one per word of each of the two packets, so the late packet lengths still only select entries that are already in place. The injection register's flips are applied after that select, at the bank port whose registered group word matches the chosen index, so the mask and the compare come from registers and only the index-against-length term of ``inject_done`` sees the late lengths.
+
+The tags and start bits are not covered by the code, because the formatter forms its read request from them within one cycle (response register, voted start bits and tags, take, pop count back to the buffer) and a syndrome would sit in that loop. They are stored three times and every reader votes them: the formatter's take and drained counts, the finish of a packet at a buffer reset and the buffer's count of dropped packets. The finish follows the voted start bits instead of the count in the packet's first word, so a double error in a count cannot make a flush run on. A finished packet can end at the last word of a read window that fills every lane, and the next word then lies outside the response. Each bank therefore has a second read port on the row after the head's, and the buffer reports the voted start bit of the word after the window with the response, or a start where no word follows (DR-31).
+
+The formatter decodes the taken words between the registered response and the output register, with 12 decoders, so the latency is unchanged. A double error leaves as read. Each word is counted once, in the cycle it is popped, and the counts go to the register file with the formatter's other status pulses. A word sits in the read window for several samples at low lane counts, so counting at the read would count it many times.
+
+The status word gives the lane of the first start in its row and the sticky uncorrectable bit. The room for both comes from the row index, which keeps 5 bits. A receiver that lost its framing through a corrupted count regains it at the next status row with a start. The tags and start bits keep the buffer's own framing and the allocator's occupancy right whatever happens to the data, and the allocator asserts that a drain never exceeds a module's occupancy.
 
 Triplicated registers
 ---------------------
@@ -219,15 +231,15 @@ We therefore place every copy in its own wrapper (``gdk_tmr_copy``), instantiate
 ========================  ===========  =====  ==========
 Register group            Registers    Bits   Copy flops
 ========================  ===========  =====  ==========
-Control                   11           49     147
+Control                   12           69     207
 Per module (3 modules)    15           252    756
 Gains and thresholds      288          4896   14688
-Total                     314          5197   15591
+Total                     315          5217   15651
 ========================  ===========  =====  ==========
 
-In ``make tmr-check`` the register file netlist holds 17,407 flops in 91,647 cells, and all 5197 bits pass the copy check. ``make tmr-gate`` passes 199 checks over 24 forced upsets. Both checks were run against the faults they are meant for, on copies of the netlist or the RTL. With copy 2 of ``RptPeriod`` removed from the netlist and its outputs tied to copy 0, as a merge would leave it, ``tmr-check`` fails on those 8 bits, and with the outputs of one copy left unread it fails on the 8 cells of that copy. With the voter replaced by copy 0 in the RTL, the copy count passes, because the disagreement check still reads all three copies, and ``tmr-gate`` fails 40 of its 199 checks.
+In ``make tmr-check`` the register file netlist holds 17,500 flops in 92,257 cells, and all 5217 bits pass the copy check. ``make tmr-gate`` passes 199 checks over 24 forced upsets. Both checks were run against the faults they are meant for, on copies of the netlist or the RTL. With copy 2 of ``RptPeriod`` removed from the netlist and its outputs tied to copy 0, as a merge would leave it, ``tmr-check`` fails on those 8 bits, and with the outputs of one copy left unread it fails on the 8 cells of that copy. With the voter replaced by copy 0 in the RTL, the copy count passes, because the disagreement check still reads all three copies, and ``tmr-gate`` fails 40 of its 199 checks.
 
-The routed register file holds the gains and thresholds of module 0 only (see Gandaki-CONC layout, Units and sizes), so ``tmr-check-routed`` expects 1933 bits: the 49 control bits, the 252 per-module bits and 34 bits for each of 48 cells.
+The routed register file holds the gains and thresholds of module 0 only (see Gandaki-CONC layout, Units and sizes), so ``tmr-check-routed`` expects 1953 bits: the 69 control bits, the 252 per-module bits and 34 bits for each of 48 cells.
 
 Design decisions
 ----------------

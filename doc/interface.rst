@@ -314,27 +314,30 @@ In every crossing from crossing 2 on the block sends one row of output words, wi
 
 Every row whose number is a multiple of 8 is a status row. Its lane 0 carries the status word, even in the middle of a packet, and the buffered words start at lane 1. The other lanes of a row take the buffered words in order, as many as there are lanes. A lane for which the buffer has no word carries the idle word. A packet is visible to the output only once all its words are in the buffer, so an idle word only ever appears where a packet's first word could. With an empty buffer the packets of modules 0 and 1 of the sender's crossing ``n`` can start in row ``r(n)`` and the packet of module 2 in row ``r(n) + 1``.
 
-=======  ============  ==============================================================
-Bits     Field         Description
-=======  ============  ==============================================================
-31:24    sync          ``0xBC``
-23:20    lanes         the active ``OutLanes`` value as written, 0 and 13 to 15 too
-19       overflow      sticky overflow status, ``Status`` bit 1
-18       config error  configuration error status, ``Status`` bit 0
-17       unlocked      an enabled module has a lane that is not locked in range
-16       applied       1 in the switch row only
-15:10    count         62
-9:0      index         row number / 8, modulo 1024
-=======  ============  ==============================================================
+=======  ==============  ==============================================================
+Bits     Field           Description
+=======  ==============  ==============================================================
+31:24    sync            ``0xBC``
+23:20    lanes           the active ``OutLanes`` value as written, 0 and 13 to 15 too
+19       overflow        sticky overflow status, ``Status`` bit 1
+18       config error    configuration error status, ``Status`` bit 0
+17       unlocked        an enabled module has a lane that is not locked in range
+16       applied         1 in the switch row only
+15:10    count           62
+9        uncorrectable   ``Status`` bit 5 as it stands in the cycle before the row's ``out_strobe``
+8:5      start lane      lane of the first word of the row whose voted start bit is set, 1 to 11,
+                         or 0 if the row carries no packet start
+4:0      index           row number / 8, modulo 32
+=======  ==============  ==============================================================
 
-A receiver finds status rows by their position, checks the sync pattern and skips their lane 0.
+A receiver finds status rows by their position, checks the sync pattern and skips their lane 0. It frames the packets by the count of each first word and skips idle words, which only appear where a first word could. The start lane lets it check that framing and regain it after a double error has corrupted a count (see `Buffer ECC`_). At every status row whose start lane ``s`` is not 0, the first packet start of the row is at lane ``s``. A receiver whose framing puts the first start of that row at another lane, or puts none in it, drops the packet it is assembling and frames on from lane ``s`` as a packet start. The words between the corrupted count and that lane are lost to the receiver, and every packet from lane ``s`` on is framed correctly again.
 
 Buffer reset
 ~~~~~~~~~~~~
 
 Let a buffer reset be sent in crossing ``y``. We call row ``y``, which leaves in crossing ``y + 2``, the reset row ``B``.
 
-- The packet that started before row ``B`` and still has words left is finished. Rows from ``B`` on carry its remaining words in the usual lanes and nothing else. Its length comes from its first word.
+- The packet that started before row ``B`` and still has words left is finished. Rows from ``B`` on carry its remaining words in the usual lanes and nothing else. It ends at the word before the next buffered word whose voted start bit is set, or at the last buffered word, so a corrupted count in its first word does not change it.
 - The switch row ``S`` is the first status row after ``B``, never ``B`` itself, and after the row that carries the last word of the finished packet. Row ``S`` carries its status word with ``applied`` set and the new lane count, and idle words on the other lanes. Rows after ``S`` use the new lane count.
 - The staged enables, reservations, caps and lane count become active for the crossings with ``r(n) >= S + 3``, which are the first to appear after the switch. The occupancy is zero for them and the grant start is 0 for the first of them.
 - Every crossing with ``B + 2 <= r(n) <= S + 2`` is flushed, and its packets are counted in ``Discards[m]``.
@@ -343,6 +346,53 @@ Let a buffer reset be sent in crossing ``y``. We call row ``y``, which leaves in
 A buffer reset sent while the previous one is still under way moves ``B`` forward, and the switch waits for the first status row after it. The flush then runs from the first reset row plus 2 to the final ``S + 2``. The status rows keep their numbering through a buffer reset.
 
 Each packet of an enabled module thus ends in one way only: sent in full or truncated, dropped, flushed, or discarded from the buffer.
+
+Buffer ECC
+~~~~~~~~~~
+
+Every buffered word is stored as a 48-bit entry. The 32 data bits carry 7 check bits of a single-error-correcting, double-error-detecting code, and the module tag and the start bit of the word are stored in three copies each.
+
+=======  ================================================================
+Bits     Entry field
+=======  ================================================================
+31:0     data
+38:32    check bits, check bit ``i`` at bit ``32 + i``
+40:39    module tag, copy 0
+42:41    module tag, copy 1
+44:43    module tag, copy 2
+45       start bit, copy 0
+46       start bit, copy 1
+47       start bit, copy 2
+=======  ================================================================
+
+Data bit ``j`` has the 7-bit column ``h[j]``, the ``j``-th value of weight three in ascending order, and check bit ``i`` is the parity of the data bits whose column has bit ``i`` set. The columns of data bits 0 to 31 are ``0x07 0x0B 0x0D 0x0E 0x13 0x15 0x16 0x19 0x1A 0x1C 0x23 0x25 0x26 0x29 0x2A 0x2C 0x31 0x32 0x34 0x38 0x43 0x45 0x46 0x49 0x4A 0x4C 0x51 0x52 0x54 0x58 0x61 0x62``. The syndrome of a read entry is the check bits computed from its data, exclusive-or its stored check bits.
+
+=============================  ===================================  ===============
+Syndrome                       Data sent                            Event
+=============================  ===================================  ===============
+0                              as stored                            none
+``h[j]``                       as stored with bit ``j`` inverted    corrected
+one bit set                    as stored                            corrected
+any other value                as stored                            uncorrectable
+=============================  ===================================  ===============
+
+So every single flipped data or check bit is corrected, and every two flipped code bits are detected as uncorrectable. The module tag and the start bit are the majority of their copies, bit by bit. Every use of them takes the voted value: the words drained per module, the framing of the output, the end of a packet finished at a buffer reset and the count of discarded packets. An entry whose copies are not all equal is outvoted, and the event is counted as corrected. Two flipped copies of one bit, or three or more flipped code bits, are outside what the code corrects, and their outcome is not specified.
+
+A word is popped when a row carries it, the words of a packet finished at a buffer reset included. Each popped word is counted once. A word with an uncorrectable syndrome adds 1 to ``EccUncorrectable`` and sets ``Status`` bit 5. Any other word with a corrected syndrome or disagreeing copies adds 1 to ``EccCorrected``. A read in any cycle after the ``out_strobe`` of the row that carried a word includes that word. Words that a buffer reset discards are never popped and never counted. The data flops of the buffer have no reset, and only popped words are decoded.
+
+Injection
+~~~~~~~~~
+
+``EccInject`` flips chosen bits of one word as it is written into the buffer, so software and tests can check the code on a running system. In every crossing the packets of modules 0 and 1 are written as one write group in cycle ``a + 9`` and the packet of module 2 as a second group in cycle ``a + 10``. A packet that is flushed or dropped is not written, and a cycle with no packet written has no group. A group that arrives while the buffer discards after a buffer reset is discarded with the buffered words. These are the cycles from the ``out_strobe`` of the row in which the finish ends to the cycle before the ``out_strobe`` of the switch row ``S`` (see `Buffer reset`_). The finish ends in the row that carries the last word of the finished packet, or in row ``B`` when no packet has words left. Such a group is not written, leaves the write address where it is and is never hit by an injection. The words of a group are numbered from 0, the packet of the lower module first, so the packet of module 1 starts at 0 when module 0 writes none. A truncated packet is one word.
+
+An armed injection acts on the first write group written after its commit cycle that has a word at ``index``. In that word it flips entry bits as follows, and the word is stored with the flips.
+
+- With ``two`` clear, entry bit ``first`` is flipped, and a value above 47 flips nothing.
+- With ``two`` set, code bits ``first`` and ``second`` are flipped. A field above 38 flips nothing, and two equal fields flip one bit.
+
+``armed`` clears at the end of the cycle in which the injection acts. A write of byte 3 committed in that same cycle wins, and the register takes the written value. An injection armed with an ``index`` of 42 or more never acts. A buffer reset does not change the register, and because no group is written during a flush, an injection armed then acts on the first group after the switch.
+
+Word ``w`` of a write group is stored at buffer address ``(t + w) mod 384``, where ``t`` is the number of words written since the chip reset. Address ``x`` is held in bank ``x mod 12``, row ``x div 12``. A buffer reset drops the buffered words and leaves the write address where it is, and so does a group discarded with them.
 
 Latency
 -------
@@ -388,7 +438,7 @@ Access is ``RW``, ``RO``, ``W1C`` (write 1 to clear) or ``RL`` (read only, latch
 Address              Name                   Bytes  Access  Reset         Description
 ===================  =====================  =====  ======  ============  ===============================================
 ``0x0000``           ``ChipId``             1      RO      ``0x47``      Chip identifier
-``0x0001``           ``Revision``           1      RO      ``0x01``      Design revision
+``0x0001``           ``Revision``           1      RO      ``0x02``      Design revision
 ``0x0002``           ``Build``              1      RO      build         Modes built, see the fields below
 ``0x0010``           ``Enable``             1      RW      ``0x07``      Module enables, bit ``m``, staged
 ``0x0011``           ``OutLanes``           1      RW      12            Output lane count ``L``, bits 3:0, staged
@@ -398,6 +448,7 @@ Address              Name                   Bytes  Access  Reset         Descrip
 ``0x0015``           ``Mode``               1      RW      ``0x00``      Mode of every module
 ``0x0016``           ``BcCount``            1      RW      16            Best-choice count ``N``, bits 4:0
 ``0x0017``           ``RptPeriod``          1      RW      1             Repeater period ``k`` in crossings
+``0x0018``           ``EccInject``          4      RW      0             Buffer ECC injection, see `Injection`_
 ``0x0020 + 2m``      ``Reservation[m]``     2      RW      64            ``R[m]``, 9 bits, staged
 ``0x0028 + 2m``      ``Cap[m]``             2      RW      96            ``C[m]``, 9 bits, staged
 ``0x0030 + 8m``      ``Mask[m]``            6      RW      0             Bit ``c`` masks cell ``c``
@@ -413,6 +464,8 @@ Address              Name                   Bytes  Access  Reset         Descrip
 ``0x0818``           ``FcErrors``           2      RL      0             Invalid fast-command words
 ``0x081A``           ``PhaseErrors``        2      RL      0             Missing or off-phase strobes
 ``0x081C``           ``XidMismatch``        2      RL      0             Lane words with a crossing-id mismatch
+``0x0820``           ``EccCorrected``       2      RL      0             Popped buffer words corrected or outvoted
+``0x0822``           ``EccUncorrectable``   2      RL      0             Popped buffer words with an uncorrectable error
 ``0x0840 + 0x20m``   ``Packets[m]``         4      RL      0             Full packets accepted
 ``0x0844 + 0x20m``   ``Truncations[m]``     4      RL      0             Truncated packets accepted
 ``0x0848 + 0x20m``   ``Drops[m]``           2      RL      0             Truncated packets dropped
@@ -427,28 +480,35 @@ Address              Name                   Bytes  Access  Reset         Descrip
 
 ``m`` runs from 0 to 2, ``c`` from 0 to 47 and ``i`` as stated.
 
-=================  ====  =================================================================
-Register           Bits  Field
-=================  ====  =================================================================
-``Build``          0     best-choice mode built
-``Build``          1     super-trigger-cell mode built
-``Build``          2     repeater mode built
-``Mode``           1:0   module 0, threshold 0, best choice 1, super trigger cell 2,
-                         repeater 3
-``Mode``           3:2   module 1
-``Mode``           5:4   module 2
-``Status``         0     configuration error, live, any bit of ``ConfigError``
-``Status``         1     buffer overflow, sticky, set by a drop
-``Status``         2     crossing phase fixed, live
-``Status``         3     lock lost, sticky, set when any lane loses lock
-``Status``         4     fast-command error, sticky, set by an invalid word or a phase error
-``ConfigError``    0     an enabled module has ``C[m] < H``
-``ConfigError``    1     ``sum(R[m]) + E * H > T`` over the enabled modules
-``ConfigError``    2     a module's mode is not built
-``ConfigError``    3     lane count outside 1 to 12
-``ConfigError``    4     best-choice count outside 1 to 16
-``ConfigError``    5     repeater period 0
-=================  ====  =================================================================
+=================  =====  =================================================================
+Register           Bits   Field
+=================  =====  =================================================================
+``Build``          0      best-choice mode built
+``Build``          1      super-trigger-cell mode built
+``Build``          2      repeater mode built
+``Mode``           1:0    module 0, threshold 0, best choice 1, super trigger cell 2,
+                          repeater 3
+``Mode``           3:2    module 1
+``Mode``           5:4    module 2
+``EccInject``      5:0    ``index``, word of the write group, 0 to 41
+``EccInject``      13:8   ``first``, entry bit
+``EccInject``      21:16  ``second``, entry bit, used with ``two``
+``EccInject``      24     ``armed``, cleared when the injection acts
+``EccInject``      25     ``two``, flip two code bits
+``Status``         0      configuration error, live, any bit of ``ConfigError``
+``Status``         1      buffer overflow, sticky, set by a drop
+``Status``         2      crossing phase fixed, live
+``Status``         3      lock lost, sticky, set when any lane loses lock
+``Status``         4      fast-command error, sticky, set by an invalid word or a phase error
+``Status``         5      uncorrectable buffer word, sticky, set when a popped word has an
+                          uncorrectable syndrome
+``ConfigError``    0      an enabled module has ``C[m] < H``
+``ConfigError``    1      ``sum(R[m]) + E * H > T`` over the enabled modules
+``ConfigError``    2      a module's mode is not built
+``ConfigError``    3      lane count outside 1 to 12
+``ConfigError``    4      best-choice count outside 1 to 16
+``ConfigError``    5      repeater period 0
+=================  =====  =================================================================
 
 ``ConfigError`` bits 0, 1 and 3 are computed from the staged enables, lane count, reservations and caps, with ``T`` and ``H`` for the staged lane count, and software sees a bad setting before it applies it. ``ConfigError``, ``Status`` bit 0 and the status word follow a write two cycles after its commit cycle. ``Build`` reads ``0x07`` in the default build and ``0x00`` in the minimal build.
 
@@ -483,6 +543,8 @@ Register                              A write applies to
 ``Mask``                              every crossing with ``a >= t + 2``, for selection and the sum
 ``Gain``                              every crossing with ``a >= t + 2``
 ``Threshold``                         every crossing with ``a >= t``
+``EccInject``                         the first write group written after cycle ``t`` that has a word at
+                                      ``index``
 ``Status``                            the end of cycle ``t``
 ====================================  ===================================================================
 
@@ -604,6 +666,14 @@ Where two requests meet on one register or resource, the outcome is fixed as bel
      - See `Repeater`_.
    * - ``RptPeriod`` lowered below the running count
      - The next crossing has count 0 and sends, because its ``c + 1`` is at least the new ``k``.
+   * - Injection acting and a write of ``EccInject`` committed in the same cycle
+     - See `Injection`_.
+   * - Injection armed during a buffer reset, or with module 0 disabled
+     - See `Injection`_.
+   * - A double error in the count of a packet on the output and a buffer reset
+     - See `Buffer reset`_. The finished packet ends by the voted start bits.
+   * - Uncorrectable word and a clearing write of ``Status`` bit 5 in the same cycle
+     - The event wins, as for every sticky bit.
    * - I2C access in the crossing in which a soft reset acts
      - The access is handled normally, and the register file is not reset.
 

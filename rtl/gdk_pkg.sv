@@ -119,7 +119,7 @@ package gdk_pkg;
   localparam int unsigned ChipLaneCountW = $clog2(MaxLanes + 1);
   localparam int unsigned ModeCodeW = 2;
   localparam int unsigned SyncW = 8;
-  localparam int unsigned StatusIndexW = 10;
+  localparam int unsigned StatusIndexW = 5;
 
   localparam int unsigned BunchesPerOrbit = 3564;
   localparam int unsigned GainUnity = 'h800;
@@ -164,6 +164,7 @@ package gdk_pkg;
   localparam logic [CountW-1:0] StatusCount = 6'd62;
   localparam logic [SyncW-1:0] StatusSync = 8'hBC;
   localparam logic [WordW-1:0] IdleWord = {16'h0000, IdleCount, 10'd0};
+  localparam logic [LaneCountW-1:0] NoStartLane = '0;  // lane 0 of a status row is never a start
 
   // Packet header byte
   typedef struct packed {
@@ -182,6 +183,8 @@ package gdk_pkg;
     logic                    unlocked;
     logic                    applied;
     logic [CountW-1:0]       count;
+    logic                    uncorrectable;  // sticky, Status bit 5
+    logic [LaneCountW-1:0]   start_lane;     // first packet start of the row, NoStartLane if none
     logic [StatusIndexW-1:0] index;
   } gdk_status_word_t;
 
@@ -317,6 +320,32 @@ package gdk_pkg;
     logic                  overflow;
   } gdk_alloc_status_t;
 
+  // BUFFER ECC
+  // A buffer entry holds the data word with the check bits of a SECDED code and three
+  // copies of the module tag and the start bit, which every reader votes.
+  localparam int unsigned CheckW = 7;
+  localparam int unsigned CodeBits = WordW + CheckW;
+  localparam int unsigned VoteCopies = 3;
+  localparam int unsigned EntryBits = CodeBits + VoteCopies * (ModuleW + 1);
+  localparam int unsigned EntryBitW = $clog2(EntryBits);
+  localparam int unsigned GroupWordW = $clog2(2 * MaxWords);
+
+  typedef struct packed {
+    logic [VoteCopies-1:0]              sop;
+    logic [VoteCopies-1:0][ModuleW-1:0] mod;
+    logic [CheckW-1:0]                  check;
+    logic [WordW-1:0]                   data;
+  } gdk_buf_entry_t;
+
+  // Injection of one or two flipped bits into one word of a write group
+  typedef struct packed {
+    logic                  armed;
+    logic                  two;     // flip first and second, code bits only
+    logic [GroupWordW-1:0] index;   // word of the group
+    logic [EntryBitW-1:0]  first;   // entry bit
+    logic [EntryBitW-1:0]  second;  // entry bit
+  } gdk_inject_t;
+
   // BUFFER WRITE GROUP
   typedef struct packed {
     logic                           valid;
@@ -336,11 +365,10 @@ package gdk_pkg;
   } gdk_buf_rd_req_t;
 
   typedef struct packed {
-    logic [LaneCountW-1:0]               avail;    // visible words at the head, up to 12
-    logic [MaxOutLanes-1:0][WordW-1:0]   word;
-    logic [MaxOutLanes-1:0][ModuleW-1:0] mod;
-    logic [MaxOutLanes-1:0]              sop;
-    logic [MaxModules-1:0][OccW-1:0]     dropped;  // packets dropped by a discard, pulse
+    logic [LaneCountW-1:0] avail;  // visible words at the head, up to 12
+    logic after_start;  // word after the window starts a packet or is none
+    gdk_buf_entry_t [MaxOutLanes-1:0] entry;  // as stored, not yet decoded or voted
+    logic [MaxModules-1:0][OccW-1:0] dropped;  // packets dropped by a discard, pulse
   } gdk_buf_rd_rsp_t;
 
   typedef struct packed {
@@ -349,8 +377,10 @@ package gdk_pkg;
   } gdk_drain_t;
 
   typedef struct packed {
-    logic                            applied;    // staged settings took effect, pulse
-    logic [MaxModules-1:0][OccW-1:0] discarded;  // packets discarded by a buffer reset, pulse
+    logic                            applied;        // staged settings took effect, pulse
+    logic [MaxModules-1:0][OccW-1:0] discarded;      // packets discarded by a buffer reset, pulse
+    logic [LaneCountW-1:0]           corrected;      // popped words corrected or outvoted, pulse
+    logic [LaneCountW-1:0]           uncorrectable;  // popped words with a double error, pulse
   } gdk_fmt_status_t;
 
   // NUMBER FORMATS
@@ -397,6 +427,89 @@ package gdk_pkg;
     end
     return code;
   endfunction
+
+  // SECDED CODE
+  // Data bit j has the j-th 7-bit column of weight three in ascending order, and check
+  // bit i the column with bit i alone. Every column is odd, so a double error leaves an
+  // even syndrome.
+  typedef logic [WordW-1:0][CheckW-1:0] ecc_columns_t;
+
+  function automatic ecc_columns_t ecc_columns();
+    ecc_columns_t columns;
+    int unsigned  found;
+    columns = '0;
+    found   = 0;
+    for (int unsigned value = 0; value < (1 << CheckW); value++) begin
+      if ($countones(CheckW'(value)) == 3 && found < WordW) begin
+        columns[found] = CheckW'(value);
+        found++;
+      end
+    end
+    return columns;
+  endfunction
+
+  localparam ecc_columns_t EccColumns = ecc_columns();
+
+  function automatic logic [CheckW-1:0] ecc_check_bits(input logic [WordW-1:0] data);
+    logic [CheckW-1:0] check;
+    check = '0;
+    for (int unsigned bit_index = 0; bit_index < WordW; bit_index++) begin
+      if (data[bit_index]) begin
+        check = check ^ EccColumns[bit_index];
+      end
+    end
+    return check;
+  endfunction
+
+  function automatic gdk_buf_entry_t encode_entry(input logic [WordW-1:0] data,
+                                                  input logic [ModuleW-1:0] mod, input logic sop);
+    gdk_buf_entry_t entry;
+    entry.data  = data;
+    entry.check = ecc_check_bits(data);
+    entry.mod   = {VoteCopies{mod}};
+    entry.sop   = {VoteCopies{sop}};
+    return entry;
+  endfunction
+
+  // VOTED COPIES
+  // Each function reads only the copies it votes
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic vote_sop(input gdk_buf_entry_t entry);
+    return (entry.sop[0] & entry.sop[1]) | (entry.sop[0] & entry.sop[2])
+        | (entry.sop[1] & entry.sop[2]);
+  endfunction
+
+  function automatic logic [ModuleW-1:0] vote_module(input gdk_buf_entry_t entry);
+    return (entry.mod[0] & entry.mod[1]) | (entry.mod[0] & entry.mod[2])
+        | (entry.mod[1] & entry.mod[2]);
+  endfunction
+
+  function automatic logic copies_differ(input gdk_buf_entry_t entry);
+    return (entry.sop[0] != entry.sop[1]) || (entry.sop[0] != entry.sop[2])
+        || (entry.mod[0] != entry.mod[1]) || (entry.mod[0] != entry.mod[2]);
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Bits an injection flips: one entry bit, or up to two code bits
+  // The arming bit and the word index are the buffer's to read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [EntryBits-1:0] inject_mask(input gdk_inject_t inject);
+    logic [EntryBits-1:0] mask;
+    mask = '0;
+    if (inject.two) begin
+      if (int'(inject.first) < CodeBits) begin
+        mask[inject.first] = 1'b1;
+      end
+      if (int'(inject.second) < CodeBits) begin
+        mask[inject.second] = 1'b1;
+      end
+    end else if (int'(inject.first) < EntryBits) begin
+      mask[inject.first] = 1'b1;
+    end
+    return mask;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Mode built in the given configuration, where threshold mode always is
   // Only the option flags of the configuration matter here
@@ -533,6 +646,7 @@ package gdk_pkg;
   localparam logic [RegAddrW-1:0] RegMode = 16'h0015;
   localparam logic [RegAddrW-1:0] RegBcCount = 16'h0016;
   localparam logic [RegAddrW-1:0] RegRptPeriod = 16'h0017;
+  localparam logic [RegAddrW-1:0] RegEccInject = 16'h0018;  // 4 bytes
   localparam logic [RegAddrW-1:0] RegReservation = 16'h0020;  // 2 bytes a module
   localparam logic [RegAddrW-1:0] RegCap = 16'h0028;  // 2 bytes a module
   localparam logic [RegAddrW-1:0] RegMask = 16'h0030;  // 6 bytes a module, 8 apart
@@ -548,6 +662,8 @@ package gdk_pkg;
   localparam logic [RegAddrW-1:0] RegFcErrors = 16'h0818;
   localparam logic [RegAddrW-1:0] RegPhaseErrors = 16'h081A;
   localparam logic [RegAddrW-1:0] RegXidMismatch = 16'h081C;
+  localparam logic [RegAddrW-1:0] RegEccCorrected = 16'h0820;
+  localparam logic [RegAddrW-1:0] RegEccUncorrectable = 16'h0822;
   localparam logic [RegAddrW-1:0] RegModuleCounters = 16'h0840;  // 32 bytes a module
   localparam logic [RegAddrW-1:0] RegSnapWord = 16'h0900;  // 4 bytes a lane
   localparam logic [RegAddrW-1:0] RegSnapBunch = 16'h0990;
@@ -566,6 +682,6 @@ package gdk_pkg;
   /* verilator lint_on UNUSEDPARAM */
 
   localparam logic [RegDataW-1:0] ChipIdValue = 8'h47;
-  localparam logic [RegDataW-1:0] RevisionValue = 8'h01;
+  localparam logic [RegDataW-1:0] RevisionValue = 8'h02;
 
 endpackage
