@@ -505,6 +505,12 @@ module gdk_alloc
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) decide && config_valid |-> grant_drop == '0);
+
+  // Drains follow the voted module tags, so no row drains more than a module holds
+  for (genvar m = 0; m < MaxModules; m++) begin : g_drain_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+        drain.valid && !flush |-> OccW'(drain.words[m]) <= occupancy[m]);
+  end
 `endif
 
 endmodule

@@ -5,7 +5,8 @@ module gdk_buffer
     parameter gdk_cfg_t CFG = GDK_CFG_DEFAULT,
     parameter type wr_t = gdk_buf_wr_t,
     parameter type rd_req_t = gdk_buf_rd_req_t,
-    parameter type rd_rsp_t = gdk_buf_rd_rsp_t
+    parameter type rd_rsp_t = gdk_buf_rd_rsp_t,
+    parameter type inject_t = gdk_inject_t
 ) (
     input  logic    clk,
     // rst_n also disables the assertions, which counts as a synchronous use.
@@ -15,7 +16,9 @@ module gdk_buffer
     input  wr_t     buf_wr,
     input  rd_req_t rd_req,
     output rd_rsp_t rd_rsp,
-    input  logic    discard  // drop every word from the head up to the tail
+    input  logic    discard,     // drop every word from the head up to the tail
+    input  inject_t inject,      // voted register value
+    output logic    inject_done
 );
 
   // GEOMETRY
@@ -29,13 +32,6 @@ module gdk_buffer
   localparam int unsigned ReadWords = CFG.out_lanes;
   localparam int unsigned GroupW = $clog2(GroupWords + 1);
   localparam int unsigned StoredW = $clog2(CFG.depth + 1);
-  localparam int unsigned EntryW = 1 + ModuleW + WordW;
-
-  typedef struct packed {
-    logic               sop;
-    logic [ModuleW-1:0] mod;
-    logic [WordW-1:0]   word;
-  } entry_t;
 
   // POINTERS
   logic [     BankW-1:0]           head_bank;
@@ -82,10 +78,12 @@ module gdk_buffer
   assign second_len = buf_wr.packet[1].valid ? GroupW'(buf_wr.packet[1].len) : '0;
   assign group_len  = first_len + second_len;
 
-  // ROTATION BY THE TAIL
+  // ENCODING AND ROTATION BY THE TAIL
+  // Every word of both packets is encoded before the rotation, so the check bits
+  // are ready when the late lengths select among the words.
   typedef struct packed {
-    logic [EntryW-1:0] first;   // word of packet 0
-    logic [EntryW-1:0] second;  // word of packet 1
+    gdk_buf_entry_t first;   // word of packet 0
+    gdk_buf_entry_t second;  // word of packet 1
   } slot_t;
 
   slot_t [Ports-1:0][Banks-1:0] port_slot;
@@ -93,20 +91,15 @@ module gdk_buffer
   always_comb begin
     for (int port = 0; port < Ports; port++) begin
       for (int bank = 0; bank < Banks; bank++) begin
-        int unsigned index;
-        entry_t      first;
-        entry_t      second;
+        int unsigned    index;
+        gdk_buf_entry_t first;
+        gdk_buf_entry_t second;
         index  = port * Banks + bank;
         first  = '0;
         second = '0;
         if (index < PacketWords) begin
-          first.sop   = (index == 0);
-          first.mod   = buf_wr.packet[0].mod;
-          first.word  = buf_wr.packet[0].word[index];
-
-          second.sop  = (index == 0);
-          second.mod  = buf_wr.packet[1].mod;
-          second.word = buf_wr.packet[1].word[index];
+          first  = encode_entry(buf_wr.packet[0].word[index], buf_wr.packet[0].mod, index == 0);
+          second = encode_entry(buf_wr.packet[1].word[index], buf_wr.packet[1].mod, index == 0);
         end
         port_slot[port][bank].first  = first;
         port_slot[port][bank].second = second;
@@ -133,7 +126,7 @@ module gdk_buffer
   // port_word, which keeps the wide tail_bank selects off this path.
   logic [Banks-1:0] second_turn;  // one-hot, first_len mod Banks
   logic [Banks-1:0][BankWords:0] first_count;  // one-hot, packet 0 words per bank
-  logic [Banks-1:0][BankWords-1:0][EntryW-1:0] second_word;
+  gdk_buf_entry_t [Banks-1:0][BankWords-1:0] second_word;
 
   always_comb begin
     second_turn = '0;
@@ -165,16 +158,36 @@ module gdk_buffer
     end
   end
 
+  // INJECTION
+  // The flipped bits and the port come from registers. Only the report waits
+  // for the group length, because a port past the group writes a free word that
+  // is never read and may take the flips as well.
+  logic                            inject_armed;
+  logic [EntryBits-1:0]            inject_flip;
+  logic [    Banks-1:0][Ports-1:0] inject_port;
+
+  always_comb begin
+    inject_armed = inject.armed && !discard;
+    inject_flip  = inject_mask(inject);
+    for (int bank = 0; bank < Banks; bank++) begin
+      for (int port = 0; port < Ports; port++) begin
+        inject_port[bank][port] = inject_armed && int'(port_word[bank][port]) == int'(inject.index);
+      end
+    end
+  end
+
+  assign inject_done = inject_armed && int'(inject.index) < int'(group_len);
+
   // BANK WRITE PORTS
   // A port is enabled when its word is free at the start of the cycle, not by
   // the group length, so the row enables come from registers. Free words past
   // the group take don't-care data, which the reader never shows because it
   // stops at the stored words.
-  logic [Banks-1:0][Ports-1:0]             write_en;
-  logic [Banks-1:0][Ports-1:0][  RowW-1:0] write_row;
-  logic [Banks-1:0][Ports-1:0][EntryW-1:0] write_data;
+  logic           [Banks-1:0][Ports-1:0]           write_en;
+  logic           [Banks-1:0][Ports-1:0][RowW-1:0] write_row;
+  gdk_buf_entry_t [Banks-1:0][Ports-1:0]           write_data;
 
-  logic [Banks-1:0]                        below_tail;
+  logic           [Banks-1:0]                      below_tail;
 
   always_comb begin
     for (int bank = 0; bank < Banks; bank++) begin
@@ -196,13 +209,22 @@ module gdk_buffer
             end
           end
         end
+        if (inject_port[bank][port]) begin
+          write_data[bank][port] = write_data[bank][port] ^ inject_flip;
+        end
       end
     end
   end
 
   // BANKS
-  logic [Banks-1:0][  RowW-1:0] read_row;
-  logic [Banks-1:0][EntryW-1:0] read_data;
+  // The peek port reads the row after the head's in every bank, so the entry
+  // just past a read window that spans every bank is at hand.
+  logic [Banks-1:0][RowW-1:0] read_row;
+  logic [Banks-1:0][EntryBits-1:0] read_data;
+  logic [RowW-1:0] peek_row;
+  logic [Banks-1:0][EntryBits-1:0] peek_data;
+
+  assign peek_row = (head_row == RowW'(Rows - 1)) ? '0 : head_row + 1'b1;
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     assign read_row[bank] = (int'(head_bank) <= bank) ? head_row :
@@ -210,31 +232,33 @@ module gdk_buffer
 
     gdk_buffer_bank #(
         .ROWS (Rows),
-        .WIDTH(EntryW),
+        .WIDTH(EntryBits),
         .PORTS(Ports)
     ) u_bank (
-        .clk    (clk),
-        .wr_en  (write_en[bank]),
-        .wr_row (write_row[bank]),
-        .wr_data(write_data[bank]),
-        .rd_row (read_row[bank]),
-        .rd_data(read_data[bank])
+        .clk      (clk),
+        .wr_en    (write_en[bank]),
+        .wr_row   (write_row[bank]),
+        .wr_data  (write_data[bank]),
+        .rd_row   (read_row[bank]),
+        .rd_data  (read_data[bank]),
+        .peek_row (peek_row),
+        .peek_data(peek_data[bank])
     );
   end
 
   // READ RESPONSE
   // Offset k of the response comes from bank head_bank + k, a rotation
   // modulo Banks done in log levels like the write side.
-  entry_t [     Banks-1:0] head_ring;
-  entry_t [ ReadWords-1:0] head_entry;
-  logic   [LaneCountW-1:0] head_avail;
+  gdk_buf_entry_t [     Banks-1:0] head_ring;
+  gdk_buf_entry_t [ ReadWords-1:0] head_entry;
+  logic           [LaneCountW-1:0] head_avail;
 
   always_comb begin
     head_avail = (stored >= StoredW'(ReadWords)) ? LaneCountW'(ReadWords) : LaneCountW'(stored);
 
     head_ring  = read_data;
     for (int level = 0; level < BankW; level++) begin
-      entry_t [Banks-1:0] rotated;
+      gdk_buf_entry_t [Banks-1:0] rotated;
       for (int offset = 0; offset < Banks; offset++) begin
         int unsigned distance;
         int unsigned from;
@@ -252,10 +276,31 @@ module gdk_buffer
     end
   end
 
+  // WORD AFTER THE WINDOW
+  // The formatter ends a finished packet at a voted start, and a window that
+  // fills every lane needs the start bit of the word after it.
+  gdk_buf_entry_t after_entry;
+  logic           after_start;
+
+  if (ReadWords < Banks) begin : g_after_in_ring
+    assign after_entry = head_ring[ReadWords];
+  end else begin : g_after_peeked
+    always_comb begin
+      after_entry = '0;
+      for (int bank = 0; bank < Banks; bank++) begin
+        if (head_bank == BankW'(bank)) begin
+          after_entry = peek_data[bank];
+        end
+      end
+    end
+  end
+
+  assign after_start = (int'(stored) > ReadWords) ? vote_sop(after_entry) : 1'b1;
+
   // POP AND DISCARD COUNTS
   // The packet starts of each module below every offset of the response are
-  // counted from the registered response, so the pop count that arrives late
-  // from the formatter only selects one of them.
+  // counted from the registered response with voted tags and start bits, so the
+  // pop count that arrives late from the formatter only selects one of them.
   logic [LaneCountW-1:0]                                pop_count;
   logic [MaxModules-1:0][MaxOutLanes:0][LaneCountW-1:0] starts_below;
   logic [MaxModules-1:0][     OccW-1:0]                 popped_packets;
@@ -267,7 +312,8 @@ module gdk_buffer
     for (int m = 0; m < MaxModules; m++) begin
       logic [MaxOutLanes-1:0] module_starts;
       for (int offset = 0; offset < MaxOutLanes; offset++) begin
-        module_starts[offset] = rd_rsp.sop[offset] && rd_rsp.mod[offset] == ModuleW'(m);
+        module_starts[offset] = vote_sop(rd_rsp.entry[offset]) &&
+            vote_module(rd_rsp.entry[offset]) == ModuleW'(m);
       end
       for (int limit = 0; limit <= MaxOutLanes; limit++) begin
         starts_below[m][limit] = '0;
@@ -395,15 +441,12 @@ module gdk_buffer
       rd_rsp <= '0;
     end else begin
       rd_rsp.avail <= head_avail;
+      rd_rsp.after_start <= after_start;
       for (int offset = 0; offset < MaxOutLanes; offset++) begin
         if (offset < ReadWords) begin
-          rd_rsp.word[offset] <= head_entry[offset].word;
-          rd_rsp.mod[offset]  <= head_entry[offset].mod;
-          rd_rsp.sop[offset]  <= head_entry[offset].sop;
+          rd_rsp.entry[offset] <= head_entry[offset];
         end else begin
-          rd_rsp.word[offset] <= '0;
-          rd_rsp.mod[offset]  <= '0;
-          rd_rsp.sop[offset]  <= 1'b0;
+          rd_rsp.entry[offset] <= '0;
         end
       end
       for (int m = 0; m < MaxModules; m++) begin
@@ -427,6 +470,9 @@ module gdk_buffer
   second_turn_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n)
       second_turn != '0 && (second_turn & (second_turn - 1'b1)) == '0);
+
+  inject_done_when_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) !inject_done || (inject.armed && !discard));
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_count_checks
     first_count_one_hot :
@@ -474,6 +520,39 @@ module gdk_buffer
   assert property (@(posedge clk) disable iff (!rst_n)
       buf_wr.packet[1].valid |-> buf_wr.packet[1].len != '0
           && int'(buf_wr.packet[1].len) <= PacketWords && int'(buf_wr.packet[1].mod) < CFG.modules);
+
+  // Injected word against its own encoding
+  logic           injected_enable;
+  gdk_buf_entry_t injected_entry;
+  gdk_buf_entry_t expected_entry;  // encoded and flipped
+
+  always_comb begin
+    int unsigned index;
+    injected_enable = 1'b0;
+    injected_entry  = '0;
+    for (int bank = 0; bank < Banks; bank++) begin
+      for (int port = 0; port < Ports; port++) begin
+        if (int'(port_word[bank][port]) == int'(inject.index)) begin
+          injected_enable = write_en[bank][port];
+          injected_entry  = write_data[bank][port];
+        end
+      end
+    end
+
+    index = int'(inject.index);
+    expected_entry = '0;
+    if (index < int'(first_len)) begin
+      expected_entry = encode_entry(buf_wr.packet[0].word[index], buf_wr.packet[0].mod, index == 0);
+    end else if (index < int'(group_len)) begin
+      index = index - int'(first_len);
+      expected_entry = encode_entry(buf_wr.packet[1].word[index], buf_wr.packet[1].mod, index == 0);
+    end
+    expected_entry = expected_entry ^ inject_mask(inject);
+  end
+
+  injected_entry_flipped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inject_done |-> injected_enable && injected_entry == expected_entry);
 `endif
 
 endmodule

@@ -1,7 +1,7 @@
 // One buffer bank of flops with several write ports into consecutive rows.
 module gdk_buffer_bank #(
     parameter  int unsigned ROWS  = 32,
-    parameter  int unsigned WIDTH = 35,
+    parameter  int unsigned WIDTH = 48,
     parameter  int unsigned PORTS = 4,
     localparam int unsigned RowW  = (ROWS > 1) ? $clog2(ROWS) : 1
 ) (
@@ -10,7 +10,9 @@ module gdk_buffer_bank #(
     input  logic [PORTS-1:0][ RowW-1:0] wr_row,
     input  logic [PORTS-1:0][WIDTH-1:0] wr_data,
     input  logic [ RowW-1:0]            rd_row,
-    output logic [WIDTH-1:0]            rd_data
+    output logic [WIDTH-1:0]            rd_data,
+    input  logic [ RowW-1:0]            peek_row,
+    output logic [WIDTH-1:0]            peek_data
 );
 
   localparam bit ByResidue = (PORTS > 1) && ((PORTS & (PORTS - 1)) == 0) && (ROWS % PORTS == 0);
@@ -73,8 +75,9 @@ module gdk_buffer_bank #(
     end
   end
 
-  // READ PORT
-  assign rd_data = entry[rd_row];
+  // READ PORTS
+  assign rd_data   = entry[rd_row];
+  assign peek_data = entry[peek_row];
 
   // ASSERTIONS
   // The formal reader takes no implication or sequence, so these checks are left

@@ -22,5 +22,6 @@ rtl/gdk_packer.sv
 rtl/gdk_alloc.sv
 rtl/gdk_buffer_bank.sv
 rtl/gdk_buffer.sv
+rtl/gdk_ecc_dec.sv
 rtl/gdk_outfmt.sv
 rtl/gdk_conc.sv
