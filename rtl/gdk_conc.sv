@@ -66,6 +66,9 @@ module gdk_conc
   gdk_alloc_status_t alloc_status;
   gdk_fmt_status_t   fmt_status;
   logic              buffer_apply;
+  gdk_inject_t       inject;
+  logic              inject_done;
+  logic              ecc_error;
 
   gdk_regfile #(
       .CFG(CFG)
@@ -84,7 +87,10 @@ module gdk_conc
       .alloc_status (alloc_status),
       .fmt_status   (fmt_status),
       .config_error (config_error),
-      .overflow     (overflow)
+      .overflow     (overflow),
+      .inject       (inject),
+      .inject_done  (inject_done),
+      .ecc_error    (ecc_error)
   );
 
   // ALIGN
@@ -219,12 +225,14 @@ module gdk_conc
   gdk_buffer #(
       .CFG(CFG)
   ) u_buffer (
-      .clk    (clk),
-      .rst_n  (core_rst_n),
-      .buf_wr (buf_wr),
-      .rd_req (rd_req),
-      .rd_rsp (rd_rsp),
-      .discard(discard)
+      .clk        (clk),
+      .rst_n      (core_rst_n),
+      .buf_wr     (buf_wr),
+      .rd_req     (rd_req),
+      .rd_rsp     (rd_rsp),
+      .discard    (discard),
+      .inject     (inject),
+      .inject_done(inject_done)
   );
 
   // OUTPUT
@@ -248,6 +256,7 @@ module gdk_conc
       .ctrl        (ctrl),
       .config_error(config_error),
       .overflow    (overflow),
+      .ecc_error   (ecc_error),
       .unlocked    (unlocked),
       .rd_req      (rd_req),
       .rd_rsp      (rd_rsp),

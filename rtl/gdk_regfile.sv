@@ -27,13 +27,17 @@ module gdk_regfile
     input  gdk_fmt_status_t                                fmt_status,
     // verilator lint_on UNUSEDSIGNAL
     output logic                                           config_error,
-    output logic                                           overflow
+    output logic                                           overflow,
+    output gdk_inject_t                                    inject,
+    input  logic                                           inject_done,
+    output logic                                           ecc_error
 );
 
   localparam int unsigned ShadowBytes = 5;
   localparam int unsigned CellIndexW = 8;
   localparam int unsigned ModeW = ModeCodeW * MaxModules;
-  localparam int unsigned ControlRegs = 11 + 5 * MaxModules;
+  localparam int unsigned ControlRegs = 12 + 5 * MaxModules;
+  localparam int unsigned InjectUpset = ControlRegs - 1;
   localparam int unsigned UpsetGroups = 1 + 2 * MaxModules;
   localparam int unsigned GroupCountW = 6;
   localparam int unsigned UpsetSumW = 9;
@@ -72,11 +76,13 @@ module gdk_regfile
   assign address = reg_req.addr;
   assign wdata = reg_req.wdata;
 
+  logic [           1:0] inject_offset;
   logic [           2:0] reservation_offset;
   logic [           2:0] cap_offset;
   logic [           4:0] mask_offset;
   logic [           8:0] gain_offset;
   logic [           9:0] threshold_offset;
+  logic                  inject_hit;
   logic                  reservation_hit;
   logic                  cap_hit;
   logic                  mask_hit;
@@ -89,12 +95,14 @@ module gdk_regfile
   logic [CellIndexW-1:0] threshold_index;
   logic [           2:0] mask_byte;
 
+  assign inject_offset = 2'(address - RegEccInject);
   assign reservation_offset = 3'(address - RegReservation);
   assign cap_offset = 3'(address - RegCap);
   assign mask_offset = 5'(address - RegMask);
   assign gain_offset = 9'(address - RegGain);
   assign threshold_offset = 10'(address - RegThreshold);
 
+  assign inject_hit = register_hit(address, RegEccInject, 4);
   assign reservation_hit = register_hit(address, RegReservation, 2 * MaxModules);
   assign cap_hit = register_hit(address, RegCap, 2 * MaxModules);
   assign mask_byte = mask_offset[2:0];
@@ -129,6 +137,10 @@ module gdk_regfile
       if (threshold_hit && (threshold_offset[1:0] != 2'd3)) begin
         shadow_write = 1'b1;
         shadow_byte  = {1'b0, threshold_offset[1:0]};
+      end
+      if (inject_hit && (inject_offset != 2'd3)) begin
+        shadow_write = 1'b1;
+        shadow_byte  = {1'b0, inject_offset};
       end
       if (mask_hit && (mask_byte != LastMaskByte)) begin
         shadow_write = 1'b1;
@@ -364,6 +376,41 @@ module gdk_regfile
     );
   end
 
+  // ECC INJECTION
+  // The done pulse of the buffer clears only the arming bit, and a commit in the same cycle wins.
+  gdk_inject_t inject_written;
+  gdk_inject_t inject_next;
+  logic        inject_commit;
+
+  assign inject_commit = write_request && inject_hit && (inject_offset == 2'd3);
+
+  always_comb begin
+    inject_written = '{
+        armed: wdata[0],
+        two: wdata[1],
+        index: shadow[0][GroupWordW-1:0],
+        first: shadow[1][EntryBitW-1:0],
+        second: shadow[2][EntryBitW-1:0]
+    };
+    inject_next = inject;
+    inject_next.armed = 1'b0;
+    if (inject_commit) begin
+      inject_next = inject_written;
+    end
+  end
+
+  gdk_tmr_reg #(
+      .WIDTH($bits(gdk_inject_t)),
+      .RESET_VALUE('0)
+  ) u_ecc_inject (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(inject_commit || inject_done),
+      .load_value(inject_next),
+      .value(inject),
+      .upset(control_upset[InjectUpset])
+  );
+
   // GAINS AND THRESHOLDS
   // A commit waits in one pending slot and is loaded in a cycle without
   // tick.first, so the new value shows from the start of a crossing slot.
@@ -531,8 +578,11 @@ module gdk_regfile
       .align_status(align_status),
       .alloc_status(alloc_status),
       .fmt_discarded(fmt_status.discarded),
+      .fmt_corrected(fmt_status.corrected),
+      .fmt_uncorrectable(fmt_status.uncorrectable),
       .rdata(status_rdata),
-      .overflow(overflow)
+      .overflow(overflow),
+      .ecc_error(ecc_error)
   );
 
   // READ DATA
@@ -541,13 +591,14 @@ module gdk_regfile
     return value[RegDataW*index+:RegDataW];
   endfunction
 
-  logic [   GainW-1:0] gain_read;
-  logic [    ThrW-1:0] threshold_read;
-  logic [RegDataW-1:0] config_rdata;
+  logic [4*RegDataW-1:0] inject_read;
+  logic [     GainW-1:0] gain_read;
+  logic [      ThrW-1:0] threshold_read;
+  logic [  RegDataW-1:0] config_rdata;
 
-  logic [    OccW-1:0] reservation_read;
-  logic [    OccW-1:0] cap_read;
-  logic [MaxCells-1:0] mask_read;
+  logic [      OccW-1:0] reservation_read;
+  logic [      OccW-1:0] cap_read;
+  logic [  MaxCells-1:0] mask_read;
 
   always_comb begin
     gain_read = '0;
@@ -563,6 +614,13 @@ module gdk_regfile
       threshold_read = pending.value;
     end
   end
+
+  assign inject_read = {
+    RegDataW'({inject.two, inject.armed}),
+    RegDataW'(inject.second),
+    RegDataW'(inject.first),
+    RegDataW'(inject.index)
+  };
 
   always_comb begin
     reservation_read = '0;
@@ -591,6 +649,9 @@ module gdk_regfile
       RegRptPeriod: config_rdata = rpt_period;
       default: config_rdata = '0;
     endcase
+    if (inject_hit) begin
+      config_rdata = select_byte(64'(inject_read), {1'b0, inject_offset});
+    end
     if (reservation_hit) begin
       config_rdata = select_byte(64'(reservation_read), {2'b0, reservation_offset[0]});
     end
@@ -658,6 +719,15 @@ module gdk_regfile
 
   cell_settings_at_slot :
   assert property (@(posedge clk) disable iff (!rst_n) cell_settings_change);
+
+  inject_committed :
+  assert property (@(posedge clk) disable iff (!rst_n) inject_commit |=> inject == $past(
+      inject_written
+  ));
+
+  inject_disarmed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inject_done && !inject_commit |=> !inject.armed);
 
   pending_applied :
   assert property (@(posedge clk) disable iff (!rst_n)

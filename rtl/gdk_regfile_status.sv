@@ -18,8 +18,11 @@ module gdk_regfile_status
     input gdk_align_status_t align_status,
     input gdk_alloc_status_t alloc_status,
     input logic [MaxModules-1:0][OccW-1:0] fmt_discarded,
+    input logic [LaneCountW-1:0] fmt_corrected,
+    input logic [LaneCountW-1:0] fmt_uncorrectable,
     output logic [RegDataW-1:0] rdata,  // zero outside this page
-    output logic overflow
+    output logic overflow,
+    output logic ecc_error
 );
 
   localparam int unsigned CounterW = 16;
@@ -41,7 +44,8 @@ module gdk_regfile_status
     STATUS_OVERFLOW     = 3'd1,
     STATUS_LOCKED       = 3'd2,
     STATUS_LOCK_LOST    = 3'd3,
-    STATUS_FC_ERROR     = 3'd4
+    STATUS_FC_ERROR     = 3'd4,
+    STATUS_ECC_ERROR    = 3'd5
   } status_bit_e;
 
   logic                read_request;
@@ -57,6 +61,7 @@ module gdk_regfile_status
   logic overflow_sticky;
   logic lock_lost_sticky;
   logic fc_error_sticky;
+  logic ecc_error_sticky;
   logic status_write;
 
   assign status_write = write_request && (address == RegStatus);
@@ -66,6 +71,7 @@ module gdk_regfile_status
       overflow_sticky  <= 1'b0;
       lock_lost_sticky <= 1'b0;
       fc_error_sticky  <= 1'b0;
+      ecc_error_sticky <= 1'b0;
     end else begin
       if (alloc_status.overflow) begin
         overflow_sticky <= 1'b1;
@@ -84,10 +90,17 @@ module gdk_regfile_status
       end else if (status_write && reg_req.wdata[STATUS_FC_ERROR]) begin
         fc_error_sticky <= 1'b0;
       end
+
+      if (fmt_uncorrectable != '0) begin
+        ecc_error_sticky <= 1'b1;
+      end else if (status_write && reg_req.wdata[STATUS_ECC_ERROR]) begin
+        ecc_error_sticky <= 1'b0;
+      end
     end
   end
 
-  assign overflow = overflow_sticky;
+  assign overflow  = overflow_sticky;
+  assign ecc_error = ecc_error_sticky;
 
   logic [RegDataW-1:0] status_byte;
 
@@ -98,14 +111,30 @@ module gdk_regfile_status
     status_byte[STATUS_LOCKED] = phase_locked;
     status_byte[STATUS_LOCK_LOST] = lock_lost_sticky;
     status_byte[STATUS_FC_ERROR] = fc_error_sticky;
+    status_byte[STATUS_ECC_ERROR] = ecc_error_sticky;
   end
 
   // EVENT COUNTERS
+  // A long counter adds in two halves. A single 32-bit adder behind the late status inputs
+  // was mapped to a carry chain that missed the clock.
+  localparam int unsigned HalfCounterW = LongCounterW / 2;
+
+  function automatic logic [LongCounterW-1:0] count_up(input logic [LongCounterW-1:0] count,
+                                                       input logic step);
+    logic [HalfCounterW-1:0] low;
+    logic [HalfCounterW-1:0] high;
+    low  = count[HalfCounterW-1:0];
+    high = count[LongCounterW-1:HalfCounterW];
+    return {high + HalfCounterW'(step && (&low)), low + HalfCounterW'(step)};
+  endfunction
+
   module_counters_t [MaxModules-1:0] module_count;
   logic             [  CounterW-1:0] fc_errors;
   logic             [  CounterW-1:0] phase_errors;
   logic             [  CounterW-1:0] xid_mismatches;
   logic             [  CounterW-1:0] upsets;
+  logic             [  CounterW-1:0] ecc_corrected;
+  logic             [  CounterW-1:0] ecc_uncorrectable;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,12 +143,14 @@ module gdk_regfile_status
       phase_errors <= '0;
       xid_mismatches <= '0;
       upsets <= '0;
+      ecc_corrected <= '0;
+      ecc_uncorrectable <= '0;
     end else begin
       for (int m = 0; m < MaxModules; m++) begin
-        module_count[m].packets <= module_count[m].packets
-            + LongCounterW'(alloc_status.accepted[m]);
-        module_count[m].truncations <= module_count[m].truncations
-            + LongCounterW'(alloc_status.truncated[m]);
+        module_count[m].packets <= count_up(module_count[m].packets, alloc_status.accepted[m]);
+        module_count[m].truncations <= count_up(
+            module_count[m].truncations, alloc_status.truncated[m]
+        );
         module_count[m].drops <= module_count[m].drops + CounterW'(alloc_status.dropped[m]);
         module_count[m].discards <= module_count[m].discards
             + CounterW'(alloc_status.discarded[m]) + CounterW'(fmt_discarded[m]);
@@ -131,6 +162,8 @@ module gdk_regfile_status
       phase_errors <= phase_errors + CounterW'(timing_status.phase_error);
       xid_mismatches <= xid_mismatches + CounterW'(align_status.xid_mismatch);
       upsets <= upsets + CounterW'(upset_increment);
+      ecc_corrected <= ecc_corrected + CounterW'(fmt_corrected);
+      ecc_uncorrectable <= ecc_uncorrectable + CounterW'(fmt_uncorrectable);
     end
   end
 
@@ -215,6 +248,12 @@ module gdk_regfile_status
     end else if (register_hit(address, RegXidMismatch, 2)) begin
       item_value = ValueW'(xid_mismatches);
       item_byte  = 3'(address - RegXidMismatch);
+    end else if (register_hit(address, RegEccCorrected, 2)) begin
+      item_value = ValueW'(ecc_corrected);
+      item_byte  = 3'(address - RegEccCorrected);
+    end else if (register_hit(address, RegEccUncorrectable, 2)) begin
+      item_value = ValueW'(ecc_uncorrectable);
+      item_byte  = 3'(address - RegEccUncorrectable);
     end else if (register_hit(address, RegModuleCounters, MaxModules * ModCntStride)) begin
       if (counter_offset < 5'(ModCntTruncations)) begin
         item_value = ValueW'(counters.packets);
@@ -284,6 +323,9 @@ module gdk_regfile_status
   // verilator lint_off SYNCASYNCNET
   overflow_sticky_set :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_status.overflow |=> overflow);
+
+  ecc_error_sticky_set :
+  assert property (@(posedge clk) disable iff (!rst_n) fmt_uncorrectable != '0 |=> ecc_error);
 
   byte_0_latches :
   assert property (@(posedge clk) disable iff (!rst_n)
