@@ -7,7 +7,7 @@ module tb_regs;
   localparam logic [6:0] DeviceAddr = 7'h2A;
   localparam int unsigned Headroom = 37;  // H at two or more lanes in a 384-word buffer
   localparam int unsigned Depth = 384;
-  localparam int unsigned UpsetTargets = 8;  // registers that force_upset can hit
+  localparam int unsigned UpsetTargets = 9;  // registers that force_upset can hit
 
   // Fast-command words
   localparam logic [7:0] FcIdle = 8'h0F;
@@ -23,6 +23,7 @@ module tb_regs;
   localparam int unsigned StPhaseLocked = 2;
   localparam int unsigned StLockLost = 3;
   localparam int unsigned StFcError = 4;
+  localparam int unsigned StEccError = 5;
 
   // CLOCK AND PINS
   logic clk = 1'b0;
@@ -290,6 +291,7 @@ module tb_regs;
   gdk_status_word_t last_status;
   int unsigned applied_rows[$];
   int unsigned status_rows;
+  bit ecc_events;  // the test has forced an ECC event since the chip reset
   typedef struct {
     int unsigned row;
     logic [4:0] xid;
@@ -303,13 +305,16 @@ module tb_regs;
     return (22 + 13 * count + 31) / 32;
   endfunction
 
-  task automatic frame_word(logic [WordW-1:0] word);
+  // Returns whether the word starts a packet
+  task automatic frame_word(logic [WordW-1:0] word, output bit start);
     packet_t packet;
+    start = 1'b0;
     if (words_left > 0) begin
       words_left--;
       return;
     end
     if (word == IdleWord) return;
+    start = 1'b1;
     packet.row = row_count;
     packet.xid = word[31:27];
     packet.truncated = word[26];
@@ -329,6 +334,8 @@ module tb_regs;
 
   task automatic monitor_output();
     bit idle_above;
+    bit start;
+    int unsigned start_lane;
     forever begin
       @(driver_step);
       if (!rst_n) begin
@@ -341,6 +348,7 @@ module tb_regs;
         last_row_cycle = 0;
         packets = {};
         applied_rows = {};
+        ecc_events = 1'b0;
       end else if (out_strobe) begin
         if (row_count > 0) begin
           check("cycles between output rows", cycle - last_row_cycle, 2);
@@ -350,18 +358,25 @@ module tb_regs;
           last_status = gdk_status_word_t'(out_word[0]);
           check("status sync", 64'(last_status.sync), 64'(StatusSync));
           check("status count", 64'(last_status.count), 64'(StatusCount));
-          check("status index", 64'(last_status.index), 64'(status_rows % 1024));
+          check("status index", 64'(last_status.index), 64'(status_rows % 32));
+          if (!ecc_events) check("status uncorrectable", 64'(last_status.uncorrectable), 64'd0);
           lanes_in_force = int'(last_status.lanes);
           if (last_status.applied) applied_rows.push_back(row_count);
           status_rows++;
         end
         idle_above = 1'b1;
+        start_lane = 0;
         for (int slot = 0; slot < MaxOutLanes; slot++) begin
           if (slot >= lanes_in_force) begin
             idle_above &= out_word[slot] == IdleWord;
           end else if (!(slot == 0 && row_count % StatusPeriod == 0)) begin
-            frame_word(out_word[slot]);
+            frame_word(out_word[slot], start);
+            if (start && start_lane == 0) start_lane = slot;
           end
+        end
+        if (row_count % StatusPeriod == 0) begin
+          check($sformatf("row %0d: status start lane", row_count), 64'(last_status.start_lane),
+                64'(start_lane));
         end
         check_true($sformatf("row %0d: idle words above %0d lanes", row_count, lanes_in_force),
                    idle_above);
@@ -557,6 +572,8 @@ module tb_regs;
       "counters_and_snapshot": test_counters_and_snapshot();
       "forced_upset": test_forced_upset();
       "lane_lock_status": test_lane_lock_status();
+      "ecc_inject": test_ecc_inject();
+      "ecc_status": test_ecc_status();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

@@ -1,4 +1,7 @@
 // HELPERS
+localparam logic [31:0] InjectFields = 32'h033F_3F3F;  // two, armed, second, first, index
+localparam int unsigned InjectBits = 20;  // stored bits of the injection register
+
 task automatic expect_bytes(string what, logic [15:0] addr, logic [7:0] expected[$]);
   logic [7:0] data[$];
   reg_read(addr, expected.size(), data);
@@ -98,7 +101,9 @@ task automatic test_reset_values();
     5'd0, 1'(GDK_CFG_BUILD.repeater), 1'(GDK_CFG_BUILD.super_cell), 1'(GDK_CFG_BUILD.best_choice)
   };
   expect_bytes("identity", RegChipId, '{ChipIdValue, RevisionValue, build, 0, 0, 0, 0, 0});
-  expect_bytes("control", RegEnable, '{8'h07, 8'd12, 8'd4, 8'd4, 8'd4, 8'd0, 8'd16, 8'd1, 8'd0});
+  expect_bytes("control", RegEnable,
+               '{8'h07, 8'd12, 8'd4, 8'd4, 8'd4, 8'd0, 8'd16, 8'd1, 8'd0, 8'd0, 8'd0, 8'd0});
+  expect_zero_bytes("unmapped above the injection register", RegEccInject + 16'd4, 4);
   expect_bytes("reservations and caps", RegReservation,
                '{8'h40, 0, 8'h40, 0, 8'h40, 0, 0, 0, 8'h60, 0, 8'h60, 0, 8'h60, 0, 0, 0});
   expect_zero_bytes("masks", RegMask, 24);
@@ -110,13 +115,14 @@ task automatic test_reset_values();
 
   // Status before the first strobe
   expect_zero_bytes("status", RegStatus, 32);
+  expect_zero_bytes("ECC counters", RegEccCorrected, 4);
   expect_zero_bytes("module counters", RegModuleCounters, 3 * ModCntStride);
   expect_zero_bytes("snapshot words", RegSnapWord, 16);
   expect_zero_bytes("snapshot counters", RegSnapBunch, 9);
 
   // Unmapped addresses
   reg_write(16'h0003, {8'hFF});
-  reg_write(16'h0018, {8'hA5});
+  reg_write(16'h001C, {8'hA5});
   reg_write(16'h0026, {8'h5A, 8'hC3});
   reg_write(RegGain + 16'(2 * TotalCells), {8'hFF, 8'hFF});
   reg_write(RegThreshold + 16'(4 * TotalCells), {8'hFF, 8'hFF, 8'hFF, 8'hFF});
@@ -124,13 +130,14 @@ task automatic test_reset_values();
   reg_write(16'hFFFF, {8'h34});
   reg_write(RegChipId, {8'h00, 8'h00, 8'h00});
   expect_bytes("identity after writes", RegChipId, '{ChipIdValue, RevisionValue, build, 0});
-  expect_bytes("unmapped after writes", 16'h0018, '{0, 0});
+  expect_bytes("unmapped after writes", 16'h001C, '{0, 0});
   expect_bytes("unmapped after writes", 16'h0026, '{0, 0});
   expect_zero_bytes("unmapped after writes", RegGain + 16'(2 * TotalCells), 2);
   expect_zero_bytes("unmapped after writes", RegThreshold + 16'(4 * TotalCells), 4);
   expect_zero_bytes("unmapped after writes", 16'h0A00, 1);
   expect_zero_bytes("unmapped after writes", 16'hFFFF, 1);
   expect_bytes("control after unmapped writes", RegEnable, '{8'h07, 8'd12, 8'd4, 8'd4});
+  expect_zero_bytes("injection register after unmapped writes", RegEccInject, 4);
 
   // Phase locked once strobes run
   start_traffic(1'b0);
@@ -149,6 +156,7 @@ task automatic test_write_read();
   int cells[8];
   logic [GainW-1:0] gain[8];
   logic [ThrW-1:0] threshold[8];
+  logic [31:0] inject;
   int unsigned first;
   int unsigned staged_lanes;
   int sent;
@@ -192,6 +200,11 @@ task automatic test_write_read();
     expect_value($sformatf("mask %0d", m), RegMask + 16'(8 * m), 6, 64'(mask[m]));
   end
 
+  // Injection register, every field random and armed with the crossing phase not yet running
+  inject = {$urandom_range(3, 0), 24'($urandom)};
+  write_value(RegEccInject, 4, 64'(inject));
+  expect_value("injection register", RegEccInject, 4, 64'(inject & InjectFields));
+
   // Gains and thresholds
   cells = '{0, 47, 48, 143, 0, 0, 0, 0};
   for (int index = 4; index < 8; index++) cells[index] = $urandom_range(142, 1);
@@ -227,6 +240,10 @@ task automatic test_write_read();
   expect_value("threshold, every bit written", RegThreshold + 16'd572, 4, 64'h3F_FFFF);
   write_value(RegThreshold + 16'd572, 4, 64'hFF00_0000);
   expect_value("threshold, only bits above the width", RegThreshold + 16'd572, 4, 64'h0);
+  write_value(RegEccInject, 4, 64'hFFFF_FFFF);
+  expect_value("injection register, every bit written", RegEccInject, 4, 64'(InjectFields));
+  write_value(RegEccInject, 4, 64'(~InjectFields));
+  expect_value("injection register, only bits above the fields", RegEccInject, 4, 64'h0);
 
   // Multi-byte commit on the highest byte
   read_value(RegCap + 16'd2, 2, old_value);
@@ -250,6 +267,13 @@ task automatic test_write_read();
   reg_write(RegMask + 16'd13, {new_value[47:40]});
   expect_value("mask after its last byte", RegMask + 16'd8, 6, new_value);
 
+  read_value(RegEccInject, 4, old_value);
+  new_value = 64'(InjectFields & (32'(old_value) ^ 32'h0325_1A2C));
+  reg_write(RegEccInject, {new_value[7:0], new_value[15:8], new_value[23:16]});
+  expect_value("injection register after three bytes", RegEccInject, 4, old_value);
+  reg_write(RegEccInject + 16'd3, {new_value[31:24]});
+  expect_value("injection register after its last byte", RegEccInject, 4, new_value);
+
   // Unmapped writes between the bytes of a register leave its shadow alone
   reg_write(RegThreshold + 16'd40, {8'h11, 8'h22, 8'h33});
   reg_write(16'h0A00, {8'h99, 8'h98, 8'h97});
@@ -264,6 +288,7 @@ task automatic test_write_read();
                '{8'h07, 8'd12, 8'd4, 8'd4, 8'd4, 8'd0, 8'd16, 8'd1});
   expect_value("mask 1 after a chip reset", RegMask + 16'd8, 6, 0);
   expect_value("threshold 5 after a chip reset", RegThreshold + 16'd20, 4, 64'h3F_FFFF);
+  expect_value("injection register after a chip reset", RegEccInject, 4, 0);
 
   // Commit seen from the data path
   fixed_codes = 1'b1;
@@ -742,6 +767,7 @@ task automatic test_forced_upset();
   reg_write(RegBcCount, {8'd7});
   write_value(RegGain + 16'd200, 2, 64'h05C3);
   write_value(RegMask + 16'd16, 6, 64'h8000_0000_0001);
+  write_value(RegEccInject, 4, 64'h0209_0511);
   wait_crossings(30);
   first = packets.size();
 
@@ -763,6 +789,7 @@ task automatic test_forced_upset();
   expect_value("threshold 0 after the upsets", RegThreshold, 4, 0);
   expect_bytes("control after the upsets", RegEnable, '{8'h07, 8'd12, 8'd4, 8'd4, 8'd4, 8'd0});
   expect_value("cap 1 after the upsets", RegCap + 16'd2, 2, 64'd96);
+  expect_value("injection register after the upsets", RegEccInject, 4, 64'h0209_0511);
   expect_framing("upsets", first, 4);
 endtask
 
@@ -908,6 +935,130 @@ task automatic force_upset(int unsigned target, int unsigned copy_index, int uns
     8'h62:   `GDK_UPSET(u_out_lanes_active.g_copy[2].u_copy, LaneCountW)
     8'h70:   `GDK_UPSET(u_mode.g_copy[0].u_copy, 2 * MaxModules)
     8'h71:   `GDK_UPSET(u_mode.g_copy[1].u_copy, 2 * MaxModules)
-    default: `GDK_UPSET(u_mode.g_copy[2].u_copy, 2 * MaxModules)
+    8'h72:   `GDK_UPSET(u_mode.g_copy[2].u_copy, 2 * MaxModules)
+    8'h80:   `GDK_UPSET(u_ecc_inject.g_copy[0].u_copy, InjectBits)
+    8'h81:   `GDK_UPSET(u_ecc_inject.g_copy[1].u_copy, InjectBits)
+    default: `GDK_UPSET(u_ecc_inject.g_copy[2].u_copy, InjectBits)
   endcase
+endtask
+
+// 8. ECC INJECTION REGISTER
+// An injection armed for word 42 or above never acts, so it stays armed under traffic.
+task automatic test_ecc_inject();
+  logic [31:0] setting;
+  logic [63:0] upsets_before;
+  logic [63:0] upsets_after;
+
+  start_traffic(1'b1);
+  wait_crossings(20);
+  setting = {6'd0, 2'b11, 2'd0, 6'($urandom), 2'd0, 6'($urandom), 2'd0, 6'($urandom_range(63, 42))};
+  write_value(RegEccInject, 4, 64'(setting));
+  wait_crossings(2 * StatusPeriod);
+  expect_value("armed beyond the last word", RegEccInject, 4, 64'(setting));
+
+  // One upset copy of each in turn
+  for (int copy_index = 0; copy_index < 3; copy_index++) begin
+    read_value(RegUpsets, 2, upsets_before);
+    force_upset(8, copy_index, $urandom_range(InjectBits - 1, 0));
+    wait_crossings(StatusPeriod);
+    read_value(RegUpsets, 2, upsets_after);
+    check($sformatf("upset of injection copy %0d counted", copy_index), upsets_after,
+          64'(16'(upsets_before + 1)));
+    expect_value($sformatf("injection register after an upset of copy %0d", copy_index),
+                 RegEccInject, 4, 64'(setting));
+  end
+
+  // Chip reset in traffic, then a read in the first cycle after it
+  hold_reset();
+  rst_n <= 1'b1;
+  wait_cycle();
+  lanes_on   = 1'b1;
+  strobes_on = 1'b1;
+  expect_value("first cycle: injection register", RegEccInject, 4, 0);
+  expect_value("after the reset: status", RegStatus, 1, 64'(1 << StPhaseLocked));
+  expect_zero_bytes("after the reset: ECC counters", RegEccCorrected, 4);
+
+  // A write in the first cycle after a second reset
+  hold_reset();
+  rst_n <= 1'b1;
+  wait_cycle();
+  lanes_on = 1'b1;
+  strobes_on = 1'b1;
+  setting = {
+    6'd0, 2'($urandom_range(1, 0) << 1), 2'd0, 6'($urandom), 2'd0, 6'($urandom), 2'd0, 6'($urandom)
+  };
+  write_value(RegEccInject, 4, 64'(setting));
+  check("first cycle: I2C write acknowledged", 64'(bfm.last_acked), 64'd1);
+  expect_value("first cycle: written injection register", RegEccInject, 4, 64'(setting));
+  wait_crossings(2 * StatusPeriod);
+  expect_value("disarmed injection register under traffic", RegEccInject, 4, 64'(setting));
+endtask
+
+// 9. ECC STATUS AND COUNTERS
+// Without an injection no popped word has an error, so the events are forced at the
+// formatter's status output for one cycle.
+gdk_fmt_status_t forced_status;
+
+task automatic force_ecc_event(logic [3:0] corrected, logic [3:0] uncorrectable);
+  @(posedge clk);
+  #1;
+  forced_status = dut.fmt_status;
+  forced_status.corrected = corrected;
+  forced_status.uncorrectable = uncorrectable;
+  ecc_events = 1'b1;
+  force dut.fmt_status = forced_status;
+  @(posedge clk);
+  #1;
+  release dut.fmt_status;
+endtask
+
+task automatic test_ecc_status();
+  logic [15:0] corrected;
+  logic [15:0] uncorrectable;
+  logic [ 3:0] words;
+  logic [ 3:0] more_words;
+
+  start_traffic(1'b1);
+  wait_crossings(20);
+  expect_value("status before an event", RegStatus, 1, 64'(1 << StPhaseLocked));
+  reg_write(RegStatus, {8'(1 << StEccError)});
+  expect_value("status after clearing a clear bit", RegStatus, 1, 64'(1 << StPhaseLocked));
+  expect_zero_bytes("ECC counters before an event", RegEccCorrected, 4);
+
+  // Corrected words alone leave the status bit clear
+  corrected = 0;
+  uncorrectable = 0;
+  words = 4'($urandom_range(12, 1));
+  force_ecc_event(words, 4'd0);
+  corrected += 16'(words);
+  expect_value("EccCorrected", RegEccCorrected, 2, 64'(corrected));
+  expect_value("EccUncorrectable", RegEccUncorrectable, 2, 64'(uncorrectable));
+  expect_value("status after corrected words", RegStatus, 1, 64'(1 << StPhaseLocked));
+
+  for (int round = 0; round < 2; round++) begin
+    words = 4'($urandom_range(12, 1));
+    force_ecc_event(4'd0, words);
+    uncorrectable += 16'(words);
+    words = 4'($urandom_range(12, 1));
+    more_words = 4'($urandom_range(12, 1));
+    force_ecc_event(words, more_words);
+    corrected += 16'(words);
+    uncorrectable += 16'(more_words);
+    expect_value("EccCorrected", RegEccCorrected, 2, 64'(corrected));
+    expect_value("EccUncorrectable", RegEccUncorrectable, 2, 64'(uncorrectable));
+    expect_value("status after an uncorrectable word", RegStatus, 1,
+                 64'((1 << StPhaseLocked) | (1 << StEccError)));
+    wait_crossings(2 * StatusPeriod);
+    check("status word uncorrectable", 64'(last_status.uncorrectable), 64'd1);
+
+    // Writing 0 leaves the bit, writing 1 clears it
+    reg_write(RegStatus, {8'(~(1 << StEccError))});
+    expect_value("status after writing 0 to bit 5", RegStatus, 1,
+                 64'((1 << StPhaseLocked) | (1 << StEccError)));
+    reg_write(RegStatus, {8'(1 << StEccError)});
+    expect_value("status after writing 1 to bit 5", RegStatus, 1, 64'(1 << StPhaseLocked));
+    wait_crossings(2 * StatusPeriod);
+    check("status word uncorrectable after the clear", 64'(last_status.uncorrectable), 64'd0);
+    ecc_events = 1'b0;
+  end
 endtask

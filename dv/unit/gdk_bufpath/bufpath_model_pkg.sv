@@ -33,13 +33,26 @@ package bufpath_model_pkg;
     bit [31:0] word[$];
   } packet_t;
 
+  typedef enum {
+    ECC_NONE,
+    ECC_CORRECTED,
+    ECC_UNCORRECTABLE
+  } ecc_event_e;
+
   typedef struct {
-    bit [31:0] word;
-    int        module_id;
-    bit        sop;
-    int        visible_row;
-    int        packet_index;
+    bit [31:0]  word;          // as the formatter sends it
+    int         module_id;     // voted
+    bit         sop;           // voted
+    ecc_event_e ecc_event;
+    int         visible_row;
+    int         packet_index;
   } entry_t;
+
+  // Flipped entry bits of one word of a write group
+  typedef struct {
+    int        index;
+    bit [47:0] mask;
+  } injection_t;
 
   typedef enum {
     MODEL_RUN,
@@ -83,6 +96,61 @@ package bufpath_model_pkg;
       packet.word.push_back(mix(seed + index));
     end
     return packet;
+  endfunction
+
+  // BUFFER ENTRY
+  // Columns of data bits 31 down to 0, a byte each
+  localparam bit [31:0][7:0] Column = {
+    64'h6261_5854_5251_4C4A,
+    64'h4946_4543_3834_3231,
+    64'h2C2A_2926_2523_1C1A,
+    64'h1916_1513_0E0D_0B07
+  };
+
+  function automatic bit [6:0] check_bits(bit [31:0] data);
+    bit [6:0] check;
+    check = '0;
+    for (int index = 0; index < 32; index++) begin
+      if (data[index]) check ^= Column[index][6:0];
+    end
+    return check;
+  endfunction
+
+  function automatic bit [47:0] encode(bit [31:0] data, int module_id, bit sop);
+    bit [1:0] tag;
+    tag = 2'(module_id);
+    return {sop, sop, sop, tag, tag, tag, check_bits(data), data};
+  endfunction
+
+  function automatic bit majority(bit a, bit b, bit c);
+    return (a && b) || (a && c) || (b && c);
+  endfunction
+
+  // Data sent, voted tag and start bit, and the event of a stored entry
+  function automatic entry_t read_entry(bit [47:0] stored);
+    entry_t       entry;
+    bit     [6:0] syndrome;
+    bit           differ;
+    syndrome = check_bits(stored[31:0]) ^ stored[38:32];
+    entry.word = stored[31:0];
+    entry.ecc_event = ECC_NONE;
+    if (syndrome != 0) begin
+      entry.ecc_event = ($countones(syndrome) == 1) ? ECC_CORRECTED : ECC_UNCORRECTABLE;
+      for (int index = 0; index < 32; index++) begin
+        if (syndrome == Column[index][6:0]) begin
+          entry.word[index] = !entry.word[index];
+          entry.ecc_event   = ECC_CORRECTED;
+        end
+      end
+    end
+    entry.module_id = {
+      majority(stored[40], stored[42], stored[44]), majority(stored[39], stored[41], stored[43])
+    };
+    entry.sop = majority(stored[45], stored[46], stored[47]);
+    differ = stored[40:39] != stored[42:41] || stored[40:39] != stored[44:43]
+        || stored[45] != stored[46] || stored[45] != stored[47];
+    if (entry.ecc_event == ECC_NONE && differ) entry.ecc_event = ECC_CORRECTED;
+    return entry;
   endfunction
 
   // LIMITS
@@ -156,6 +224,10 @@ package bufpath_model_pkg;
     int                 finished_packets;  // buffer resets that met a packet on the wire
     int                 peak_occupancy                                                   [3];
     int                 peak_total;
+    injection_t         injection[int];  // by crossing * 2 + group
+    int                 corrected;
+    int                 uncorrectable;
+    bit                 ecc_error;  // sticky, from the words of earlier rows
 
     function new(int depth, int built_lanes, int modules, settings_t initial_settings);
       this.depth = depth;
@@ -166,6 +238,9 @@ package bufpath_model_pkg;
       start = 0;
       finished_packets = 0;
       peak_total = 0;
+      corrected = 0;
+      uncorrectable = 0;
+      ecc_error = 0;
       for (int m = 0; m < 3; m++) begin
         peak_occupancy[m] = 0;
         occupancy[m] = 0;
@@ -264,20 +339,40 @@ package bufpath_model_pkg;
       decision[crossing] = result;
     endfunction
 
-    // Packets of a decided crossing enter the buffer in module order
+    // Injection acting on a write group, group 1 being the packet of module 2
+    function void inject(int crossing, int group, int index, bit [47:0] mask);
+      injection_t record;
+      record.index = index;
+      record.mask = mask;
+      injection[crossing*2+group] = record;
+    endfunction
+
+    // Packets of a decided crossing enter the buffer in module order, each
+    // word as the formatter will read it
     function void enqueue(int crossing, int count[3]);
+      int group_word[2];
+      group_word = '{0, 0};
       for (int m = 0; m < modules; m++) begin
         if (decision[crossing].write[m]) begin
           packet_t packet;
+          int group;
+          group = (m == 2) ? 1 : 0;
           packet = build_packet(crossing, m, count[m], decision[crossing].truncate[m],
                                 decision[crossing].error[m]);
           for (int index = 0; index < packet.word.size(); index++) begin
             entry_t entry;
-            entry.word = packet.word[index];
-            entry.module_id = m;
-            entry.sop = (index == 0);
+            bit [47:0] stored;
+            stored = encode(packet.word[index], m, index == 0);
+            if (injection.exists(
+                    crossing * 2 + group
+                ) && injection[crossing*2+group].index == group_word[group]) begin
+              stored ^= injection[crossing*2+group].mask;
+            end
+            group_word[group]++;
+            entry = read_entry(stored);
             entry.visible_row = crossing + ((m == 2) ? 4 : 3);
             entry.packet_index = sent.size();
+            packet.word[index] = entry.word;
             queue.push_back(entry);
           end
           sent.push_back(packet);
@@ -285,9 +380,20 @@ package bufpath_model_pkg;
       end
     endfunction
 
-    function bit [31:0] status_word(int row, bit applied, bit [2:0] flags);
+    function bit [31:0] status_word(int row, bit applied, bit [2:0] flags, int start_lane);
       bit [31:0] word;
-      word = {8'hBC, 4'(active.lanes), flags[2], flags[1], flags[0], applied, 6'd62, 10'(row / 8)};
+      word = {
+        8'hBC,
+        4'(active.lanes),
+        flags[2],
+        flags[1],
+        flags[0],
+        applied,
+        6'd62,
+        ecc_error,
+        4'(start_lane),
+        5'(row / 8)
+      };
       return word;
     endfunction
 
@@ -300,8 +406,10 @@ package bufpath_model_pkg;
         int        lanes;
         int        slots;
         int        take;
-        int        drain     [ 3];
-        bit [31:0] words     [12];
+        int        drain        [ 3];
+        bit [31:0] words        [12];
+        int        start_lane;
+        bit        popped_error;
 
         if (row_input[row].buffer_reset && mode == MODEL_RUN) begin
           mode = MODEL_FINISH;
@@ -344,15 +452,24 @@ package bufpath_model_pkg;
         end
 
         for (int lane = 0; lane < 12; lane++) words[lane] = Idle;
-        if (status) words[0] = status_word(row, is_switch, row_input[row].flags);
         for (int m = 0; m < 3; m++) drain[m] = 0;
+        start_lane   = 0;
+        popped_error = 0;
         for (int index = 0; index < take; index++) begin
           entry_t entry;
           entry = queue.pop_front();
           if (entry.sop) emitted.push_back(sent[entry.packet_index]);
+          if (entry.sop && start_lane == 0) start_lane = index + (status ? 1 : 0);
           words[index+(status?1 : 0)] = entry.word;
           drain[entry.module_id]++;
+          if (entry.ecc_event == ECC_CORRECTED) corrected++;
+          if (entry.ecc_event == ECC_UNCORRECTABLE) begin
+            uncorrectable++;
+            popped_error = 1;
+          end
         end
+        if (status) words[0] = status_word(row, is_switch, row_input[row].flags, start_lane);
+        if (popped_error) ecc_error = 1;
         for (int m = 0; m < 3; m++) begin
           occupancy[m] -= drain[m];
           if (occupancy[m] < 0) $fatal(1, "model occupancy below zero in row %0d", row);
@@ -389,11 +506,13 @@ package bufpath_model_pkg;
       int first_slot;
       int row_lanes;
       int next_lanes;
+      int start_lane;
+      start_lane = 0;
       row_lanes  = lanes;
       next_lanes = lanes;
       first_slot = 0;
       if (row % 8 == 0) begin
-        if (words[0][31:24] != 8'hBC || words[0][15:10] != 6'd62 || words[0][9:0] != 10'(row / 8))
+        if (words[0][31:24] != 8'hBC || words[0][15:10] != 6'd62 || words[0][4:0] != 5'(row / 8))
           fail($sformatf("row %0d: bad status word %h", row, words[0]));
         if (words[0][16]) next_lanes = clamp_lanes(int'(words[0][23:20]), built_lanes);
         first_slot = 1;
@@ -409,6 +528,7 @@ package bufpath_model_pkg;
             if (word != Idle) fail($sformatf("row %0d: malformed idle word %h", row, word));
             continue;
           end
+          if (start_lane == 0) start_lane = lane;
           current = empty;
           current.truncated = word[26];
           current.error = word[25];
@@ -418,6 +538,11 @@ package bufpath_model_pkg;
         current.word.push_back(word);
         remaining--;
         if (remaining == 0) packet.push_back(current);
+      end
+      if (row % 8 == 0 && int'(words[0][8:5]) != start_lane) begin
+        fail($sformatf(
+             "row %0d: start lane %0d, framing starts at lane %0d", row, words[0][8:5], start_lane
+             ));
       end
       lanes = next_lanes;
     endfunction

@@ -2,6 +2,7 @@ rtl/gdk_pkg.sv
 rtl/gdk_buffer_bank.sv
 rtl/gdk_buffer.sv
 rtl/gdk_alloc.sv
+rtl/gdk_ecc_dec.sv
 rtl/gdk_outfmt.sv
 dv/formal/gdk_bufpath_wrap.sv
 dv/formal/gdk_bufpath_watch.sv

@@ -47,6 +47,9 @@ module tb_gdk_bufpath;
   logic                                           config_error;
   logic                                           overflow;
   logic                                           unlocked;
+  logic                                           ecc_error;
+  gdk_inject_t                                    inject;
+  logic                                           inject_done;
   logic              [MaxOutLanes-1:0][WordW-1:0] out_word;
   logic                                           out_strobe;
 
@@ -60,6 +63,9 @@ module tb_gdk_bufpath;
       .config_error(config_error),
       .overflow    (overflow),
       .unlocked    (unlocked),
+      .ecc_error   (ecc_error),
+      .inject      (inject),
+      .inject_done (inject_done),
       .alloc_req   (alloc_req),
       .alloc_rsp   (alloc_rsp),
       .alloc_status(alloc_status),
@@ -125,6 +131,44 @@ module tb_gdk_bufpath;
     end
   end
 
+  // FINISH AT A FULL READ WINDOW
+  // The module 1 packet of crossing finish_crossing starts in the row before the
+  // reset row and has exactly a row of words left, the last of them the last
+  // word written when behind is 0.
+  int behind;  // packet behind it: 0 none, 1 written before row B, 2 just after
+  int finish_row;  // reset row B
+  int finish_crossing;
+  int finish_switch;  // first status row after B
+  int short_count;  // count of the module 0 packet ahead of it
+  int words_written;
+  int finish_last;  // words written before the last word of the finished packet
+  bit stale_written;
+  bit stale_sop;
+  logic stale_hold;
+  int stale_address;
+  bit [47:0] stale_entry;
+  bit after_seen;
+  bit after_sop;
+  int written_at_reset;
+  bit shadow_written[];  // by buffer address
+  bit [47:0] shadow_entry[];
+
+  // STALE ENTRY
+  // The write port also stores entries past the last word of a write group, and
+  // an empty group stores one with its start bit set at the write address. So
+  // the directed finish puts back the word written a lap earlier at the address
+  // after the read window and holds it there until row B has been read.
+  for (genvar bank = 0; bank < CFG.banks; bank++) begin : g_stale_bank
+    for (genvar row = 0; row < CFG.depth / CFG.banks; row++) begin : g_stale_row
+      always @(stale_hold) begin
+        if (stale_address == row * CFG.banks + bank) begin
+          if (stale_hold) force u_bufpath.u_buffer.g_bank[bank].u_bank.entry[row] = stale_entry;
+          else release u_bufpath.u_buffer.g_bank[bank].u_bank.entry[row];
+        end
+      end
+    end
+  end
+
   // PROOF BUILD
   gdk_alloc_req_t    proof_req;
   gdk_alloc_rsp_t    proof_rsp;
@@ -152,17 +196,20 @@ module tb_gdk_bufpath;
   gdk_buffer #(
       .CFG(GDK_CFG_PROOF)
   ) u_proof_buffer (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .buf_wr (proof_wr),
-      .rd_req (proof_rd_req),
-      .rd_rsp (proof_rd_rsp),
-      .discard(1'b0)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .buf_wr     (proof_wr),
+      .rd_req     (proof_rd_req),
+      .rd_rsp     (proof_rd_rsp),
+      .discard    (1'b0),
+      .inject     ('0),
+      .inject_done()
   );
 
   // TEST SETTINGS
   string          test_name;
   profile_e       profile;
+  int             ecc_flips;  // bits an injection flips, 0 for none
   int             crossings;
   bit       [2:0] hot_mask;
   int             reset_every;  // mean crossings between buffer resets, 0 for none
@@ -268,16 +315,27 @@ module tb_gdk_bufpath;
   endfunction
 
   // RECORDS
-  row_input_t        row_input          [$];
-  bit         [31:0] observed_row       [$]   [12];
-  decision_t         observed_decision  [int];
-  int                observed_switch    [$];
-  int                pulse_accepted     [3];
-  int                pulse_truncated    [3];
-  int                pulse_dropped      [3];
-  int                pulse_discarded    [3];
-  int                pulse_fmt_discarded[3];
+  row_input_t        row_input           [$];
+  bit         [31:0] observed_row        [$]                               [12];
+  decision_t         observed_decision   [int];
+  int                observed_switch     [$];
+  int                pulse_accepted      [3];
+  int                pulse_truncated     [3];
+  int                pulse_dropped       [3];
+  int                pulse_discarded     [3];
+  int                pulse_fmt_discarded [3];
   int                pulse_applied;
+  int                pulse_corrected;
+  int                pulse_uncorrectable;
+  injection_t        injected            [int];  // by crossing * 2 + group
+  bit                inject_expected;
+  bit                inject_seen;
+  bit                uncorrectable_seen;
+  int                group_crossing;
+  int                group_number;
+  int                group_words;
+  bit         [47:0] inject_flips;
+  int                armed_cycles;
 
   function automatic void check(bit condition, string text);
     checks++;
@@ -305,6 +363,11 @@ module tb_gdk_bufpath;
     int row;
     offset = cycle - FirstSample;
 
+    // register file stand-in: sticky Status bit 5, and armed cleared when the injection acted
+    if (uncorrectable_seen) ecc_error = 1'b1;
+    if (inject_seen) inject.armed = 1'b0;
+    group_words = 0;
+
     tick.run = offset >= -1;
     tick.first = offset >= 0 && offset % 2 == 0;
     tick.buffer_reset = 1'b0;
@@ -319,6 +382,10 @@ module tb_gdk_bufpath;
       entry.launched = row < launch_rows;
       if (entry.launched) begin
         for (int m = 0; m < 3; m++) entry.count[m] = next_count(m);
+      end
+      if (test_name == "finish_window") begin
+        schedule_finish(row, entry);
+        if (row == finish_row) written_at_reset = words_written;
       end
       if (reset_every != 0 && row == next_reset && row < launch_rows) begin
         entry.buffer_reset = 1'b1;
@@ -371,6 +438,8 @@ module tb_gdk_bufpath;
     // write groups
     if (offset >= 5 && offset % 2 == 1) begin
       row = (offset - 5) / 2;
+      group_crossing = row;
+      group_number = 0;
       if (row_input[row].launched) begin
         for (int m = 0; m < 2; m++) begin
           if (observed_decision[row].write[m]) begin
@@ -381,11 +450,64 @@ module tb_gdk_bufpath;
     end
     if (offset >= 6 && offset % 2 == 0) begin
       row = (offset - 6) / 2;
+      group_crossing = row;
+      group_number = 1;
       if (row_input[row].launched && observed_decision[row].write[2]) begin
         write_packet(0, row, 2);
       end
     end
+
+    // stale entry held until row B is read
+    if (test_name == "finish_window" && behind != 1) begin
+      if (offset == 2 * finish_crossing + 6) stale_hold = 1'b1;
+      if (offset == 2 * finish_row + 1) stale_hold = 1'b0;
+    end
+
+    // injection
+    // An index past every group of the profile would never act, so software
+    // rewrites the register when it has waited too long.
+    armed_cycles = inject.armed ? armed_cycles + 1 : 0;
+    if (ecc_flips != 0 && offset > 0 && (inject.armed ? armed_cycles > 40 : $urandom_range(
+            3, 0
+        ) == 0)) begin
+      arm_injection();
+      armed_cycles = 0;
+    end
+    inject_expected = inject.armed && !discard && group_words > int'(inject.index);
+    if (inject_expected) begin
+      injection_t record;
+      record.index = int'(inject.index);
+      record.mask = inject_flips;
+      injected[group_crossing*2+group_number] = record;
+    end
   endtask
+
+  // One entry bit, or two code bits outside the count and truncation flag of
+  // a first word, so the framing by count stays intact
+  task automatic arm_injection();
+    int first;
+    int second;
+    inject       = '0;
+    inject.armed = 1'b1;
+    inject.index = GroupWordW'($urandom_range(11, 0));
+    if (ecc_flips == 1) begin
+      first  = $urandom_range(EntryBits - 1, 0);
+      second = first;
+    end else begin
+      inject.two = 1'b1;
+      do first = $urandom_range(CodeBits - 1, 0); while (framing_bit(first));
+      do second = $urandom_range(CodeBits - 1, 0); while (framing_bit(second) || second == first);
+    end
+    inject.first = EntryBitW'(first);
+    inject.second = EntryBitW'(second);
+    inject_flips = '0;
+    inject_flips[first] = 1'b1;
+    inject_flips[second] = 1'b1;
+  endtask
+
+  function automatic bit framing_bit(int index);
+    return (index >= 10 && index <= 15) || index == 26;
+  endfunction
 
   task automatic write_packet(int slot, int row, int m);
     packet_t packet;
@@ -396,12 +518,120 @@ module tb_gdk_bufpath;
         observed_decision[row].truncate[m],
         observed_decision[row].error[m]
     );
+    group_words += packet.word.size();
+    if (row == finish_crossing && m == 1) begin
+      finish_last = words_written + packet.word.size() - 1;
+      stale_address = (finish_last + 1) % CFG.depth;
+      stale_written = shadow_written[stale_address];
+      stale_entry = shadow_entry[stale_address];
+      stale_sop = majority(stale_entry[45], stale_entry[46], stale_entry[47]);
+    end
+    for (int index = 0; index < packet.word.size(); index++) begin
+      if (finish_last >= 0 && words_written == finish_last + 1) begin
+        after_seen = 1'b1;
+        after_sop  = index == 0;
+      end
+      shadow_written[words_written%CFG.depth] = 1'b1;
+      shadow_entry[words_written%CFG.depth]   = encode(packet.word[index], m, index == 0);
+      words_written++;
+    end
     buf_wr.packet[slot].valid = 1'b1;
-    buf_wr.packet[slot].mod = ModuleW'(m);
-    buf_wr.packet[slot].len = LenW'(packet.word.size());
+    buf_wr.packet[slot].mod   = ModuleW'(m);
+    buf_wr.packet[slot].len   = LenW'(packet.word.size());
     for (int index = 0; index < packet.word.size(); index++) begin
       buf_wr.packet[slot].word[index] = packet.word[index];
     end
+  endtask
+
+  // Long packets of modules 0 and 1 every fourth row for more than a lap of the
+  // buffer, a gap that empties it, then the crossing of the finished packet.
+  // Rows after the switch carry random packets again.
+  task automatic schedule_finish(int row, ref row_input_t entry);
+    entry.launched = 1'b0;
+    entry.count = '{0, 0, 0};
+    if (row < finish_crossing - 40 && row % 4 == 0) begin
+      entry.launched = 1'b1;
+      entry.count = '{CFG.cells, CFG.cells, 0};
+    end
+    if (row == finish_crossing) begin
+      entry.launched = 1'b1;
+      entry.count = '{short_count, CFG.cells, 0};
+    end
+    if (behind != 0 && row == finish_crossing + behind) begin
+      entry.launched = 1'b1;
+      entry.count = '{CFG.cells, $urandom_range(CFG.cells, 0), 0};
+    end
+    if (row > finish_switch && row < launch_rows) begin
+      entry.launched = 1'b1;
+      entry.count = '{$urandom_range(CFG.cells, 0), $urandom_range(CFG.cells, 0), 0};
+    end
+    entry.buffer_reset = row == finish_row;
+  endtask
+
+  // Rows B - 1 and B against the packets as built, and the buffer contents
+  // around the finished packet as written
+  task automatic check_finish_window(int lanes);
+    packet_t finished;
+    packet_t ahead;
+    int      carried;
+    int      lane;
+
+    check(observed_decision.exists(finish_crossing
+          ) && observed_decision[finish_crossing].write == 3'b011 &&
+              observed_decision[finish_crossing].truncate == 3'b000,
+          "crossing of the finished packet not written in full");
+    ahead = build_packet(finish_crossing, 0, short_count, 1'b0,
+                         observed_decision[finish_crossing].error[0]);
+    finished = build_packet(finish_crossing, 1, CFG.cells, 1'b0,
+                            observed_decision[finish_crossing].error[1]);
+
+    // row B - 1
+    carried = finished.word.size() - lanes;
+    lane = lanes - carried - ahead.word.size();
+    check(lane == ((finish_row - 1) % 8 == 0 ? 1 : 0),
+          "row B - 1 does not start with the short packet");
+    foreach (ahead.word[index]) begin
+      check(observed_row[finish_row-1][lane] == ahead.word[index], $sformatf(
+            "row %0d lane %0d: not word %0d of the short packet", finish_row - 1, lane, index));
+      lane++;
+    end
+    for (int index = 0; index < carried; index++) begin
+      check(observed_row[finish_row-1][lane] == finished.word[index], $sformatf(
+            "row %0d lane %0d: not word %0d of the finished packet", finish_row - 1, lane, index));
+      lane++;
+    end
+
+    // row B, every lane
+    for (lane = 0; lane < lanes; lane++) begin
+      check(
+          observed_row[finish_row][lane] == finished.word[carried+lane], $sformatf(
+          "row %0d lane %0d: not word %0d of the finished packet", finish_row, lane, carried + lane
+          ));
+    end
+
+    // buffer contents at row B
+    if (behind == 1) begin
+      check(written_at_reset > finish_last + 1, "no word buffered behind the finished packet");
+      check(after_seen && after_sop, "the word after the finished packet is not a first word");
+    end else begin
+      check(written_at_reset == finish_last + 1, $sformatf(
+            "%0d words written at row B, expected %0d", written_at_reset, finish_last + 1));
+      check(stale_written && !stale_sop, $sformatf(
+            "address %0d after the window does not hold an earlier word with a clear start bit",
+            (finish_last + 1) % CFG.depth
+            ));
+    end
+    if (behind == 2) check(after_seen && after_sop, "the packet behind was not written");
+
+    $display("reset row %0d, switch row %0d, packet behind %0d, address after the window %0d",
+             finish_row, finish_switch, behind, (finish_last + 1) % CFG.depth);
+
+    // switch row
+    check(observed_switch.size() == 1 && observed_switch[0] == finish_switch, $sformatf(
+          "switch in row %0d, expected row %0d",
+          observed_switch.size() ? observed_switch[0] : -1,
+          finish_switch
+          ));
   endtask
 
   task automatic monitor_cycle();
@@ -422,6 +652,12 @@ module tb_gdk_bufpath;
       pulse_fmt_discarded[m] += int'(fmt_status.discarded[m]);
     end
     pulse_applied += int'(fmt_status.applied);
+    pulse_corrected += int'(fmt_status.corrected);
+    pulse_uncorrectable += int'(fmt_status.uncorrectable);
+    uncorrectable_seen = fmt_status.uncorrectable != '0;
+    inject_seen = inject_done;
+    check(inject_done == inject_expected, $sformatf(
+          "cycle %0d: inject_done %b, expected %b", cycle, inject_done, inject_expected));
     if (alloc_status.overflow) begin
       check(|alloc_status.dropped, "overflow pulse without a drop");
     end
@@ -461,17 +697,17 @@ module tb_gdk_bufpath;
     @(negedge clk);
     check(proof_rd_rsp.avail == 4'd6, "proof build: six words not visible");
     for (int index = 0; index < 6; index++) begin
-      check(proof_rd_rsp.word[index] == 32'hA000 + index, "proof build: wrong word read");
+      check(proof_rd_rsp.entry[index] == encode(32'hA000 + index, 1, index == 0), $sformatf(
+            "proof build: entry %0d read as %h", index, proof_rd_rsp.entry[index]));
     end
-    check(proof_rd_rsp.sop[0] && !proof_rd_rsp.sop[1], "proof build: start bit wrong");
     proof_rd_req.valid = 1'b1;
     proof_rd_req.count = 4'd4;
     @(negedge clk);
     proof_rd_req = '0;
     @(negedge clk);
     check(proof_rd_rsp.avail == 4'd2, "proof build: two words left");
-    check(proof_rd_rsp.word[0] == 32'hA004 && proof_rd_rsp.word[1] == 32'hA005,
-          "proof build: wrong tail words");
+    check(proof_rd_rsp.entry[0] == encode(32'hA004, 1, 0) && proof_rd_rsp.entry[1] == encode(
+          32'hA005, 1, 0), "proof build: wrong tail words");
   endtask
 
   // LIMIT RULE
@@ -535,6 +771,7 @@ module tb_gdk_bufpath;
 
     first_settings = settings_from_ctrl(reset_settings);
     model = new(CFG.depth, CFG.out_lanes, CFG.modules, first_settings);
+    foreach (injected[key]) model.inject(key / 2, key % 2, injected[key].index, injected[key].mask);
     model.run(row_input);
     rows = model.row_word.size();
     check(observed_row.size() >= rows, $sformatf(
@@ -590,6 +827,17 @@ module tb_gdk_bufpath;
             ));
     end
     check(pulse_applied == model.switch_row.size(), "applied pulses");
+    check(pulse_corrected == model.corrected, $sformatf(
+          "%0d words corrected, expected %0d", pulse_corrected, model.corrected));
+    check(pulse_uncorrectable == model.uncorrectable, $sformatf(
+          "%0d words uncorrectable, expected %0d", pulse_uncorrectable, model.uncorrectable));
+    if (ecc_flips != 0) begin
+      check(injected.num() > 0, "no injection acted");
+      check(model.corrected + model.uncorrectable > 0, "no injected word was popped");
+    end
+    if (ecc_flips == 2) begin
+      check(model.uncorrectable > 0, "no double error was popped");
+    end
     for (int m = 0; m < 3; m++) begin
       check(pulse_accepted[m] == model.accepted[m], $sformatf(
             "module %0d: %0d accepted, expected %0d", m, pulse_accepted[m], model.accepted[m]));
@@ -645,7 +893,7 @@ module tb_gdk_bufpath;
 
     // targets of the profiles
     if (test_name == "saturated" || test_name == "edge" || test_name == "headroom"
-        || test_name == "behind") begin
+        || test_name == "behind" || test_name == "finish_window") begin
       for (int m = 0; m < 3; m++) check(model.dropped[m] == 0, "drop under a valid setting");
     end
     if (test_name == "behind") begin
@@ -662,11 +910,16 @@ module tb_gdk_bufpath;
       $display("module %0d at cap H: peak occupancy %0d, peak total %0d", truncating,
                model.peak_occupancy[truncating], model.peak_total);
     end
+    if (test_name == "finish_window") begin
+      for (int m = 0; m < 3; m++) check(model.truncated[m] == 0, "truncation in the directed rows");
+      check(model.finished_packets == 1, "the buffer reset did not meet the packet on the wire");
+      check_finish_window(clamp_lanes(first_settings.lanes, CFG.out_lanes));
+    end
     if (test_name == "hot") begin
       check(model.truncated[1] == 0 && model.truncated[2] == 0,
             "module inside its reservation was truncated");
     end
-    if (test_name == "resets" || test_name == "lanes") begin
+    if (test_name == "resets" || test_name == "lanes" || test_name == "ecc_resets") begin
       check(model.finished_packets > 0, "no buffer reset met a packet on the wire");
       check(model.switch_row.size() > 0, "no switch");
     end
@@ -683,6 +936,8 @@ module tb_gdk_bufpath;
              model.emitted.size(), model.switch_row.size(), model.finished_packets);
     $display("accepted %p, truncated %p, dropped %p, flushed %p, discarded %p", model.accepted,
              model.truncated, model.dropped, model.flushed, model.discarded_packets);
+    $display("injections %0d, words corrected %0d, uncorrectable %0d", injected.num(),
+             model.corrected, model.uncorrectable);
   endtask
 
   function automatic bit same_words(packet_t seen, packet_t expected);
@@ -738,6 +993,36 @@ module tb_gdk_bufpath;
       pulse_fmt_discarded[m] = 0;
     end
     pulse_applied = 0;
+    pulse_corrected = 0;
+    pulse_uncorrectable = 0;
+    ecc_flips = 0;
+    ecc_error = 1'b0;
+    inject = '0;
+    inject_expected = 1'b0;
+    inject_seen = 1'b0;
+    uncorrectable_seen = 1'b0;
+    group_crossing = 0;
+    group_number = 0;
+    group_words = 0;
+    inject_flips = '0;
+    armed_cycles = 0;
+    behind = 0;
+    finish_row = -1;
+    finish_crossing = -1;
+    finish_switch = -1;
+    short_count = 0;
+    words_written = 0;
+    shadow_written = new[CFG.depth];
+    shadow_entry = new[CFG.depth];
+    stale_address = -1;
+    stale_entry = '0;
+    finish_last = -1;
+    stale_written = 1'b0;
+    stale_sop = 1'b0;
+    stale_hold = 1'b0;
+    after_seen = 1'b0;
+    after_sop = 1'b0;
+    written_at_reset = -1;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "sizes";
 
     first = make_settings(12, 3'b111, 64, 96);
@@ -831,6 +1116,46 @@ module tb_gdk_bufpath;
         first.cap[truncating] = headroom_rows(CFG.depth, lanes);
         check_limit_rule(first);
         crossings = 4000;
+      end
+      "ecc": begin
+        profile   = PROFILE_SIZES;
+        ecc_flips = 1;
+      end
+      "ecc_resets": begin
+        profile = PROFILE_SIZES;
+        first = make_settings(4, 3'b111, 10, 40);
+        reset_every = 30;
+        write_under_traffic = 1'b1;
+        crossings = 3000;
+        ecc_flips = 1;
+      end
+      "ecc_double": begin
+        profile   = PROFILE_POISSON;
+        ecc_flips = 2;
+      end
+      "finish_window": begin
+        int lanes;
+        int carried;
+        int slots;
+        int offset;  // row B modulo 8
+        lanes = CFG.out_lanes;
+        first = make_settings(lanes, 3'b011, 64, 96);
+        if (!$value$plusargs("BEHIND=%d", behind)) behind = 0;
+        carried = packet_length(CFG.cells, 1'b0) - lanes;
+        if (carried < 1)
+          $fatal(1, "a packet of this build is too short to fill a row of %0d lanes", lanes);
+        if (!$value$plusargs("OFFSET=%d", offset)) offset = 7;
+        if (offset < 1 || offset > 7) $fatal(1, "row B must not be a status row");
+        finish_row = 8 * ((CFG.depth / 42 + 2) * 4 / 8 + 6) + offset;
+        finish_crossing = finish_row - 4;
+        finish_switch = 8 * (finish_row / 8 + 1);
+        slots = ((finish_row - 1) % 8 == 0) ? lanes - 1 : lanes;
+        short_count = -1;
+        for (int count = CFG.cells; count >= 0; count--) begin
+          if (packet_length(count, 1'b0) == slots - carried) short_count = count;
+        end
+        if (short_count < 0) $fatal(1, "no packet of %0d words", slots - carried);
+        crossings = finish_switch + 10;
       end
       "proof":   crossings = 200;
       default:   $fatal(1, "unknown test %s", test_name);

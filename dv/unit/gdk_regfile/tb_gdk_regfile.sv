@@ -28,6 +28,7 @@ module tb_gdk_regfile;
   gdk_align_status_t align_status;
   gdk_alloc_status_t alloc_status;
   gdk_fmt_status_t fmt_status;
+  logic inject_done;
   int unsigned upset_marker;  // bits forced in this cycle, for the model
 
   // DEVICES UNDER TEST
@@ -37,6 +38,8 @@ module tb_gdk_regfile;
   logic [TotalCells-1:0][ThrW-1:0] threshold[Builds];
   logic config_error[Builds];
   logic overflow[Builds];
+  gdk_inject_t inject[Builds];
+  logic ecc_error[Builds];
 
   gdk_regfile #(
       .CFG(GDK_CFG_DEFAULT)
@@ -55,7 +58,10 @@ module tb_gdk_regfile;
       .alloc_status(alloc_status),
       .fmt_status(fmt_status),
       .config_error(config_error[0]),
-      .overflow(overflow[0])
+      .overflow(overflow[0]),
+      .inject(inject[0]),
+      .inject_done(inject_done),
+      .ecc_error(ecc_error[0])
   );
 
   gdk_regfile #(
@@ -75,7 +81,10 @@ module tb_gdk_regfile;
       .alloc_status(alloc_status),
       .fmt_status(fmt_status),
       .config_error(config_error[1]),
-      .overflow(overflow[1])
+      .overflow(overflow[1]),
+      .inject(inject[1]),
+      .inject_done(inject_done),
+      .ecc_error(ecc_error[1])
   );
 
   // REFERENCE MODEL STATE
@@ -114,6 +123,10 @@ module tb_gdk_regfile;
   logic                  m_overflow;
   logic                  m_lock_lost;
   logic                  m_fc_error;
+  logic                  m_ecc_error;
+  gdk_inject_t           m_inject;
+  logic           [15:0] m_ecc_corrected;
+  logic           [15:0] m_ecc_uncorrectable;
   logic           [31:0] m_packets           [         3];
   logic           [31:0] m_truncations       [         3];
   logic           [15:0] m_drops             [         3];
@@ -216,6 +229,14 @@ module tb_gdk_regfile;
       value = 40'(m_xid_mismatches);
       return int'(address - 16'h081C);
     end
+    if (address inside {[16'h0820 : 16'h0821]}) begin
+      value = 40'(m_ecc_corrected);
+      return int'(address - 16'h0820);
+    end
+    if (address inside {[16'h0822 : 16'h0823]}) begin
+      value = 40'(m_ecc_uncorrectable);
+      return int'(address - 16'h0822);
+    end
     if (address inside {[16'h0840 : 16'h089F]}) begin
       m = int'(address - 16'h0840) / 32;
       offset = int'(address - 16'h0840) % 32;
@@ -264,7 +285,7 @@ module tb_gdk_regfile;
     int offset;
     case (address)
       16'h0000: return 8'h47;
-      16'h0001: return 8'h01;
+      16'h0001: return 8'h02;
       16'h0002: return (build == 0) ? 8'h07 : 8'h00;
       16'h0010: return 8'(m_enable_staged);
       16'h0011: return 8'(m_lanes_staged);
@@ -274,8 +295,14 @@ module tb_gdk_regfile;
       16'h0015: return 8'(m_mode);
       16'h0016: return 8'(m_bc_count);
       16'h0017: return m_rpt_period;
+      16'h0018: return 8'(m_inject.index);
+      16'h0019: return 8'(m_inject.first);
+      16'h001A: return 8'(m_inject.second);
+      16'h001B: return {6'b0, m_inject.two, m_inject.armed};
       16'h0800:
-      return {3'b0, m_fc_error, m_lock_lost, tick.run, m_overflow, |m_config_error[build]};
+      return {
+        2'b0, m_ecc_error, m_fc_error, m_lock_lost, tick.run, m_overflow, |m_config_error[build]
+      };
       16'h0801: return 8'(m_config_error[build]);
       16'h0810: return 8'(tick.xid);
       16'h0998: return 8'(m_snap_xid);
@@ -318,7 +345,15 @@ module tb_gdk_regfile;
       16'h0015: m_mode = data[5:0];
       16'h0016: m_bc_count = data[4:0];
       16'h0017: m_rpt_period = data;
-      default:  ;
+      16'h0018, 16'h0019, 16'h001A: m_shadow[address-16'h0018] = data;
+      16'h001B: begin
+        m_inject.index = m_shadow[0][5:0];
+        m_inject.first = m_shadow[1][5:0];
+        m_inject.second = m_shadow[2][5:0];
+        m_inject.armed = data[0];
+        m_inject.two = data[1];
+      end
+      default: ;
     endcase
     if (address inside {[16'h0020 : 16'h0025]}) begin
       offset = int'(address - 16'h0020);
@@ -410,6 +445,10 @@ module tb_gdk_regfile;
     m_overflow = 1'b0;
     m_lock_lost = 1'b0;
     m_fc_error = 1'b0;
+    m_ecc_error = 1'b0;
+    m_inject = '0;
+    m_ecc_corrected = '0;
+    m_ecc_uncorrectable = '0;
     m_fc_errors = '0;
     m_phase_errors = '0;
     m_xid_mismatches = '0;
@@ -456,6 +495,8 @@ module tb_gdk_regfile;
     else if (status_write && reg_req.wdata[3]) m_lock_lost = 1'b0;
     if (timing_status.fc_error || timing_status.phase_error) m_fc_error = 1'b1;
     else if (status_write && reg_req.wdata[4]) m_fc_error = 1'b0;
+    if (fmt_status.uncorrectable != 0) m_ecc_error = 1'b1;
+    else if (status_write && reg_req.wdata[5]) m_ecc_error = 1'b0;
 
     // Counters
     for (int m = 0; m < 3; m++) begin
@@ -469,6 +510,8 @@ module tb_gdk_regfile;
     m_fc_errors += 16'(timing_status.fc_error);
     m_phase_errors += 16'(timing_status.phase_error);
     m_xid_mismatches += 16'(align_status.xid_mismatch);
+    m_ecc_corrected += 16'(fmt_status.corrected);
+    m_ecc_uncorrectable += 16'(fmt_status.uncorrectable);
     m_upsets += 16'(m_upset_delay[1]);
     m_upset_delay[1] = m_upset_delay[0];
     m_upset_delay[0] = upset_marker;
@@ -501,6 +544,9 @@ module tb_gdk_regfile;
       end
     end
     m_pending = remaining;
+
+    // The buffer's done pulse disarms, and a commit of the same cycle overrides it
+    if (inject_done) m_inject.armed = 1'b0;
 
     // Bus write
     if (reg_req.valid && reg_req.write) ref_write(reg_req.addr, reg_req.wdata);
@@ -567,6 +613,8 @@ module tb_gdk_regfile;
         end
         if (config_error[build] !== |m_config_error[build]) output_mismatch("config_error", build);
         if (overflow[build] !== m_overflow) output_mismatch("overflow", build);
+        if (inject[build] !== m_inject) output_mismatch("inject", build);
+        if (ecc_error[build] !== m_ecc_error) output_mismatch("ecc_error", build);
         model_checks++;
       end
     end
@@ -622,6 +670,7 @@ module tb_gdk_regfile;
     timing_status = '0;
     alloc_status = '0;
     fmt_status = '0;
+    inject_done = 1'b0;
     align_status.lock_loss = '0;
     align_status.relock = '0;
     align_status.xid_mismatch = '0;
@@ -642,6 +691,9 @@ module tb_gdk_regfile;
       align_status.relock[m] = ($urandom_range(0, 9) == 0) ? 4'($urandom) : '0;
     end
     fmt_status.applied = ($urandom_range(0, 30) == 0);
+    if ($urandom_range(0, 7) == 0) fmt_status.corrected = 4'($urandom_range(1, MaxOutLanes));
+    if ($urandom_range(0, 40) == 0) fmt_status.uncorrectable = 4'($urandom_range(1, MaxOutLanes));
+    inject_done = ($urandom_range(0, 20) == 0);
     alloc_status.overflow = ($urandom_range(0, 60) == 0);
     align_status.xid_mismatch = ($urandom_range(0, 7) == 0) ? 6'($urandom) : '0;
     if ($urandom_range(0, 40) == 0) align_status.lane_locked = {4'($urandom), 32'($urandom)};
@@ -717,7 +769,7 @@ module tb_gdk_regfile;
   function automatic void build_address_list();
     mapped_addresses.delete();
     for (int a = 16'h0000; a <= 16'h0002; a++) mapped_addresses.push_back(16'(a));
-    for (int a = 16'h0010; a <= 16'h0017; a++) mapped_addresses.push_back(16'(a));
+    for (int a = 16'h0010; a <= 16'h001B; a++) mapped_addresses.push_back(16'(a));
     for (int a = 16'h0020; a <= 16'h0025; a++) mapped_addresses.push_back(16'(a));
     for (int a = 16'h0028; a <= 16'h002D; a++) mapped_addresses.push_back(16'(a));
     for (int m = 0; m < 3; m++) begin
@@ -729,6 +781,7 @@ module tb_gdk_regfile;
     for (int a = 16'h0808; a <= 16'h080C; a++) mapped_addresses.push_back(16'(a));
     mapped_addresses.push_back(16'h0810);
     for (int a = 16'h0812; a <= 16'h081D; a++) mapped_addresses.push_back(16'(a));
+    for (int a = 16'h0820; a <= 16'h0823; a++) mapped_addresses.push_back(16'(a));
     for (int m = 0; m < 3; m++) begin
       for (int b = 0; b < 16; b++) mapped_addresses.push_back(16'(16'h0840 + 32 * m + b));
     end
@@ -745,7 +798,7 @@ module tb_gdk_regfile;
   task automatic test_reset();
     // Reset values, read in the first cycle after reset
     read_expect(RegChipId, 8'h47);
-    read_expect(RegRevision, 8'h01);
+    read_expect(RegRevision, 8'h02);
     bus_read(RegBuild);
     expect_value("build, default", 64'(read_data[0]), 64'h07);
     expect_value("build, minimal", 64'(read_data[1]), 64'h00);
@@ -757,6 +810,11 @@ module tb_gdk_regfile;
     read_expect(RegMode, 8'd0);
     read_expect(RegBcCount, 8'd16);
     read_expect(RegRptPeriod, 8'd1);
+    for (int b = 0; b < 4; b++) read_expect(RegEccInject + 16'(b), 8'h00);
+    for (int b = 0; b < 2; b++) begin
+      read_expect(RegEccCorrected + 16'(b), 8'h00);
+      read_expect(RegEccUncorrectable + 16'(b), 8'h00);
+    end
     for (int m = 0; m < 3; m++) begin
       read_expect(RegReservation + 16'(2 * m), 8'd64);
       read_expect(RegReservation + 16'(2 * m + 1), 8'd0);
@@ -777,6 +835,8 @@ module tb_gdk_regfile;
       expect_value("reset threshold", 64'(threshold[build][0]), 64'h3FFFFF);
       expect_value("reset enable", 64'(ctrl[build].enable), 64'h7);
       expect_value("reset cap", 64'(ctrl[build].cap[2]), 64'd96);
+      expect_value("reset inject", 64'(inject[build]), 64'd0);
+      expect_value("reset ecc_error", 64'(ecc_error[build]), 64'd0);
     end
     foreach (mapped_addresses[i]) bus_read(mapped_addresses[i]);
   endtask
@@ -949,7 +1009,7 @@ module tb_gdk_regfile;
     idle(3);
     bus_write(RegStatus, 8'hFF);
     bus_read(RegStatus);
-    expect_value("status after clearing", 64'(read_data[0] & 8'h1A), 64'h00);
+    expect_value("status after clearing", 64'(read_data[0] & 8'h3A), 64'h00);
     request_snapshot = 1'b1;
     idle(2);
     for (int a = int'(RegSnapWord); a <= int'(RegSnapXid); a++) bus_read(16'(a));
@@ -1204,6 +1264,175 @@ module tb_gdk_regfile;
     end
   endtask
 
+  // BUFFER ECC
+  // Register image of an injection setting, fields as in the register-field table
+  function automatic logic [31:0] inject_image(logic [5:0] index, logic [5:0] first,
+                                               logic [5:0] second, logic armed, logic two);
+    return {6'b0, two, armed, 2'b0, second, 2'b0, first, 2'b0, index};
+  endfunction
+
+  task automatic expect_inject(string what, logic [31:0] image);
+    for (int build = 0; build < Builds; build++) begin
+      expect_value($sformatf("%s: index, build %0d", what, build), 64'(inject[build].index),
+                   64'(image[5:0]));
+      expect_value($sformatf("%s: first, build %0d", what, build), 64'(inject[build].first),
+                   64'(image[13:8]));
+      expect_value($sformatf("%s: second, build %0d", what, build), 64'(inject[build].second),
+                   64'(image[21:16]));
+      expect_value($sformatf("%s: armed, build %0d", what, build), 64'(inject[build].armed),
+                   64'(image[24]));
+      expect_value($sformatf("%s: two, build %0d", what, build), 64'(inject[build].two),
+                   64'(image[25]));
+    end
+    for (int b = 0; b < 4; b++) read_expect(RegEccInject + 16'(b), image[8*b+:8]);
+  endtask
+
+  task automatic upset_inject_copy(int copy_index, int bit_index);
+    case (copy_index)
+      0: begin
+        forced_value[0] = 64'(dut.u_ecc_inject.g_copy[0].u_copy.stored) ^ (64'd1 << bit_index);
+        force dut.u_ecc_inject.g_copy[0].u_copy.stored = forced_value[0][$bits(gdk_inject_t)-1:0];
+      end
+      1: begin
+        forced_value[0] = 64'(dut.u_ecc_inject.g_copy[1].u_copy.stored) ^ (64'd1 << bit_index);
+        force dut.u_ecc_inject.g_copy[1].u_copy.stored = forced_value[0][$bits(gdk_inject_t)-1:0];
+      end
+      default: begin
+        forced_value[0] = 64'(dut.u_ecc_inject.g_copy[2].u_copy.stored) ^ (64'd1 << bit_index);
+        force dut.u_ecc_inject.g_copy[2].u_copy.stored = forced_value[0][$bits(gdk_inject_t)-1:0];
+      end
+    endcase
+    forced_value[1] = 64'(dut_minimal.u_ecc_inject.g_copy[1].u_copy.stored) ^ (64'd1 << bit_index);
+    force dut_minimal.u_ecc_inject.g_copy[1].u_copy.stored = forced_value[1][$bits(
+        gdk_inject_t
+    )-1:0];
+    #1;
+    release dut.u_ecc_inject.g_copy[0].u_copy.stored;
+    release dut.u_ecc_inject.g_copy[1].u_copy.stored;
+    release dut.u_ecc_inject.g_copy[2].u_copy.stored;
+    release dut_minimal.u_ecc_inject.g_copy[1].u_copy.stored;
+  endtask
+
+  task automatic test_ecc();
+    logic [31:0] image;
+    logic [31:0] written;
+    logic [15:0] corrected;
+    logic [15:0] uncorrectable;
+    logic [ 3:0] words;
+    tick_enabled = 1'b1;
+    idle(4);
+
+    // Every field written and read back, bits above the fields dropped
+    for (int round = 0; round < 16; round++) begin
+      written = $urandom;
+      written[24] = round[0];
+      write_bytes(RegEccInject, 64'(written), 4);
+      image = inject_image(written[5:0], written[13:8], written[21:16], written[24], written[25]);
+      expect_inject($sformatf("written 0x%08h", written), image);
+    end
+    write_bytes(RegEccInject, 64'hFFFF_FFFF, 4);
+    expect_inject("every bit written", 32'h033F_3F3F);
+
+    // Lower bytes wait in the shadow until byte 3
+    write_bytes(RegEccInject, 64'h0000_0000, 4);
+    bus_write(RegEccInject, 8'h29);
+    bus_write(RegEccInject + 16'd1, 8'h2F);
+    bus_write(RegEccInject + 16'd2, 8'h06);
+    expect_inject("three bytes written", 32'h0);
+    bus_write(RegEccInject + 16'd3, 8'h03);
+    expect_inject("byte 3 committed", inject_image(6'd41, 6'd47, 6'd6, 1'b1, 1'b1));
+
+    // The done pulse clears armed only
+    inject_done = 1'b1;
+    step();
+    expect_inject("done pulse", inject_image(6'd41, 6'd47, 6'd6, 1'b0, 1'b1));
+    inject_done = 1'b1;
+    step();
+    expect_inject("done pulse while disarmed", inject_image(6'd41, 6'd47, 6'd6, 1'b0, 1'b1));
+
+    // A commit in the cycle of the done pulse wins, armed or not
+    for (int armed = 0; armed < 2; armed++) begin
+      bus_write(RegEccInject, 8'h05);
+      bus_write(RegEccInject + 16'd1, 8'h10);
+      bus_write(RegEccInject + 16'd2, 8'h20);
+      reg_req = '{valid: 1'b1, write: 1'b1, addr: RegEccInject + 16'd3, wdata: 8'(armed)};
+      inject_done = 1'b1;
+      step();
+      expect_inject($sformatf("commit of armed %0d with a done pulse", armed), inject_image(
+                    6'd5, 6'd16, 6'd32, 1'(armed), 1'b0));
+    end
+
+    // A done pulse between the lower bytes and the commit
+    bus_write(RegEccInject, 8'h01);
+    bus_write(RegEccInject + 16'd1, 8'h02);
+    reg_req = '{valid: 1'b1, write: 1'b1, addr: RegEccInject + 16'd2, wdata: 8'h03};
+    inject_done = 1'b1;
+    step();
+    expect_inject("done pulse before the commit", inject_image(6'd5, 6'd16, 6'd32, 1'b0, 1'b0));
+    bus_write(RegEccInject + 16'd3, 8'h01);
+    expect_inject("commit after a done pulse", inject_image(6'd1, 6'd2, 6'd3, 1'b1, 1'b0));
+
+    // One upset copy is outvoted and counted
+    for (int round = 0; round < 3; round++) begin
+      upset_marker = 1;
+      upset_inject_copy(round, $urandom_range(0, $bits(gdk_inject_t) - 1));
+      expect_value("forced inject copy differs", 64'(dut.u_ecc_inject.upset), 64'd1);
+      expect_value("voted inject during the upset", 64'(inject[0]), 64'(inject[1]));
+      step();
+      expect_value("inject copy repaired", 64'(dut.u_ecc_inject.upset), 64'd0);
+      idle(5);
+      bus_read(RegUpsets);
+      expect_value("upset count", 64'(read_data[0]), 64'(round + 1));
+      bus_read(RegUpsets + 16'd1);
+    end
+    expect_inject("after the upsets", inject_image(6'd1, 6'd2, 6'd3, 1'b1, 1'b0));
+
+    // Status bit 5 is set in the cycle after the event and cleared by writing one
+    fmt_status.uncorrectable = 4'd1;
+    step();
+    for (int build = 0; build < Builds; build++) begin
+      expect_value("ecc_error after the event", 64'(ecc_error[build]), 64'd1);
+    end
+    bus_read(RegStatus);
+    expect_value("status bit 5 after the event", 64'(read_data[0][5]), 64'd1);
+    bus_write(RegStatus, 8'hDF);
+    bus_read(RegStatus);
+    expect_value("status bit 5 after writing zero to it", 64'(read_data[0][5]), 64'd1);
+    reg_req = '{valid: 1'b1, write: 1'b1, addr: RegStatus, wdata: 8'h20};
+    fmt_status.uncorrectable = 4'd12;
+    step();
+    bus_read(RegStatus);
+    expect_value("status bit 5, event with the clear", 64'(read_data[0][5]), 64'd1);
+    bus_write(RegStatus, 8'h20);
+    bus_read(RegStatus);
+    expect_value("status bit 5 cleared", 64'(read_data[0][5]), 64'd0);
+    for (int build = 0; build < Builds; build++) begin
+      expect_value("ecc_error cleared", 64'(ecc_error[build]), 64'd0);
+    end
+
+    // Both counters wrap
+    corrected = '0;
+    uncorrectable = 16'd13;
+    for (int cycle = 0; cycle < 6000; cycle++) begin
+      words = 4'($urandom_range(0, MaxOutLanes));
+      fmt_status.corrected = words;
+      corrected += 16'(words);
+      words = 4'($urandom_range(0, MaxOutLanes));
+      fmt_status.uncorrectable = words;
+      uncorrectable += 16'(words);
+      step();
+    end
+    check_counter("EccCorrected", RegEccCorrected, corrected);
+    check_counter("EccUncorrectable", RegEccUncorrectable, uncorrectable);
+  endtask
+
+  task automatic check_counter(string what, logic [15:0] address, logic [15:0] expected);
+    bus_read(address);
+    expect_value($sformatf("%s low byte", what), 64'(read_data[0]), 64'(expected[7:0]));
+    bus_read(address + 16'd1);
+    expect_value($sformatf("%s high byte", what), 64'(read_data[1]), 64'(expected[15:8]));
+  endtask
+
   // MAIN
   string test_name;
   int    requests;
@@ -1235,6 +1464,7 @@ module tb_gdk_regfile;
       "upset": test_upset();
       "random": test_random(requests);
       "midreset": test_midreset();
+      "ecc": test_ecc();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     idle(4);

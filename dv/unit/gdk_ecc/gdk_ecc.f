@@ -1,0 +1,3 @@
+rtl/gdk_pkg.sv
+rtl/gdk_ecc_dec.sv
+dv/unit/gdk_ecc/tb_gdk_ecc.sv
