@@ -50,6 +50,8 @@ module tb_gdk_tmr_gate;
   gdk_fmt_status_t                                fmt_status;
   logic                                           config_error;
   logic                                           overflow;
+  gdk_inject_t                                    inject;
+  logic                                           ecc_error;
 
   gdk_regfile dut (
       .clk(clk),
@@ -66,7 +68,10 @@ module tb_gdk_tmr_gate;
       .alloc_status(alloc_status),
       .fmt_status(fmt_status),
       .config_error(config_error),
-      .overflow(overflow)
+      .overflow(overflow),
+      .inject(inject),
+      .inject_done(1'b0),
+      .ecc_error(ecc_error)
   );
 
   // UPSET TARGETS

@@ -71,7 +71,7 @@ module tb_gdk_xstart;
     logic [WordW-1:0] word;
     word = out_word[0];
     checks++;
-    if (word[31:24] !== StatusSync || word[15:10] !== StatusCount || word[9:0] !== 10'(row / 8)) begin
+    if (word[31:24] !== StatusSync || word[15:10] !== StatusCount || word[4:0] !== 5'(row / 8)) begin
       errors++;
       $error("row %0d: status word %h has no sync 0x%h, count %0d and index %0d", row, word, StatusSync,
              StatusCount, row / 8);

@@ -21,11 +21,26 @@ class gdk_tb_slot;
   bit discarded;
   bit at_edge;  // accepted in full with o[m] + w == R[m]
   int start_row = -1;
+  int unsigned start_lane;
   gdk_tb_packet seen;
+
+  // Buffer entries
+  bit written;  // its write group has been taken in write order
+  int unsigned address;  // buffer address of word 0
+  bit [47:0] flips[int unsigned];  // entry bits stored inverted, by word
+  longint unsigned flip_cycle[int unsigned];  // last forced flip, by word
+  bit lost;  // dropped by the receiver after a corrupted count
 
   function int unsigned visible_row();
     return (module_index == 2) ? row + 1 : row;
   endfunction
+endclass
+
+// Packets of one write group, in module order
+class gdk_tb_group;
+  int unsigned row;  // r(n) of its crossing
+  int unsigned delay;  // cycles from the aligned cycle
+  gdk_tb_slot slot[$];
 endclass
 
 // Allocator decisions and output rows from chip reset on
@@ -59,7 +74,16 @@ class gdk_tb_allocator;
   int unsigned switch_rows[$];  // S, to compare with the output
   gdk_tb_config switch_settings[$];
   int unsigned switch_found[$];
+  int unsigned discard_from[$];  // F, the row in which the finish ends
+  int unsigned discard_to[$];  // S
   string resets;  // reset and switch rows, for the log
+
+  // Rows as sent, word by word, and write groups in write order
+  gdk_tb_slot row_slot[int unsigned][$];
+  int unsigned row_word[int unsigned][$];
+  int unsigned row_lane_count[int unsigned];
+  gdk_tb_group groups[$];
+  int unsigned modeled_from;  // first row modeled since the chip reset or a re-anchor
 
   // Results
   string problems[$];
@@ -217,6 +241,13 @@ class gdk_tb_allocator;
     end
     for (int m = 0; m < 3; m++) begin
       if (slots[m] == null || slots[m].fate == FATE_DROPPED) continue;
+      if (m != 1 || groups.size() == 0 || groups[$].row != row || groups[$].delay != 9) begin
+        gdk_tb_group group = new();
+        group.row = row;
+        group.delay = (m == 2) ? 10 : 9;
+        groups.push_back(group);
+      end
+      groups[$].slot.push_back(slots[m]);
       if (slots[m].fate == FATE_OPEN) begin
         slots[m].error_owed = owed[m];
         owed[m] = 1'b0;
@@ -269,6 +300,7 @@ class gdk_tb_allocator;
       flush_start = row;
       finishing = null;
       if (buffer.size() > 0 && buffer[0].start_row >= 0) finishing = buffer[0];
+      if (finishing == null) discard_from.push_back(row);
       foreach (buffer[i]) begin
         if (buffer[i] == finishing) continue;
         buffer[i].discarded = 1'b1;
@@ -290,6 +322,7 @@ class gdk_tb_allocator;
     int unsigned row = next_row;
     int unsigned room = row_lanes - ((row % 8 == 0) ? 1 : 0);
     int unsigned free = room;
+    int unsigned first_lane = (row % 8 == 0) ? 1 : 0;
 
     while (reset_rows.size() > 0 && reset_rows[0] <= row) begin
       if (reset_rows[0] < row)
@@ -308,14 +341,20 @@ class gdk_tb_allocator;
                   $sformatf(" S=%0d", row)};
         switch_rows.push_back(row);
         switch_found.push_back(row);
+        discard_to.push_back(row);
         switch_settings.push_back(incoming);
         row_lanes = incoming.lanes_used();
         buffer.delete();
+        row_lane_count[row] = row_lanes;
       end else if (finishing != null) begin
         if (finishing.fate == FATE_OPEN && finishing.seen == null) return 1'b0;
         drain(finishing, (finishing.left < free) ? finishing.left : free, row);
-        if (finishing.left == 0) finishing = null;
+        if (finishing.left == 0) begin
+          finishing = null;
+          discard_from.push_back(row);
+        end
       end
+      if (!row_lane_count.exists(row)) row_lane_count[row] = row_lanes;
       next_row++;
       return 1'b1;
     end
@@ -335,19 +374,25 @@ class gdk_tb_allocator;
       if (slot.start_row < 0) begin
         if (slot.visible_row() > row) break;
         slot.start_row = row;
-        if (slot.seen != null && slot.seen.first_row != row) report_row(slot);
+        slot.start_lane = first_lane + room - free;
+        if (slot.seen != null && !slot.seen.reframe && slot.seen.first_row != row) report_row(slot);
       end
       taken = (slot.left < free) ? slot.left : free;
       drain(slot, taken, row);
       free -= taken;
       if (slot.left == 0) void'(buffer.pop_front());
     end
+    row_lane_count[row] = row_lanes;
     next_row++;
     return 1'b1;
   endfunction
 
   function void drain(gdk_tb_slot slot, int unsigned words, int unsigned row);
     int unsigned m = slot.module_index;
+    for (int unsigned k = 0; k < words; k++) begin
+      row_slot[row].push_back(slot);
+      row_word[row].push_back(slot.length - slot.left + k);
+    end
     slot.left -= words;
     if (drained[m].exists(row)) drained[m][row] += words;
     else drained[m][row] = words;
@@ -364,7 +409,7 @@ class gdk_tb_allocator;
     if (order.size() == 0) return null;
     slot = order.pop_front();
     slot.seen = seen;
-    if (slot.start_row >= 0 && seen.first_row != slot.start_row) report_row(slot);
+    if (slot.start_row >= 0 && !seen.reframe && seen.first_row != slot.start_row) report_row(slot);
     if (slot.fate == FATE_OPEN) begin
       slot.seen_fate = seen.truncated ? FATE_TRUNCATED : FATE_FULL;
       slot.words = seen.truncated ? gdk_tb_format::packet_words(seen.count) : seen.length();
@@ -411,6 +456,8 @@ class gdk_tb_allocator;
     flush_to.delete();
     switch_found.delete();
     switch_settings.delete();
+    discard_from.delete();
+    discard_to.delete();
     flushing = 1'b0;
     finishing = null;
     active = settings.copy();
@@ -420,6 +467,26 @@ class gdk_tb_allocator;
     next_row = row + 1;
     next_decision = row + 3;
     drains_applied = row + 1;
+    modeled_from = row + 1;
+    groups.delete();
+  endfunction
+
+  // Lane of the first packet start in a modeled row, 0 for none
+  function int unsigned start_lane_of(int unsigned row);
+    if (!row_word.exists(row)) return 0;
+    foreach (row_word[row][k]) begin
+      if (row_word[row][k] == 0) return ((row % 8 == 0) ? 1 : 0) + k;
+    end
+    return 0;
+  endfunction
+
+  function void forget_rows(int unsigned limit);
+    int unsigned row;
+    while (row_lane_count.first(row) && row < limit) begin
+      row_lane_count.delete(row);
+      if (row_slot.exists(row)) row_slot.delete(row);
+      if (row_word.exists(row)) row_word.delete(row);
+    end
   endfunction
 
 endclass

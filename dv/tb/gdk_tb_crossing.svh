@@ -54,6 +54,7 @@ class gdk_tb_generator;
   int unsigned burst_gap = 60;
   int unsigned hot_cell[3] = '{0, 17, 47};
   int unsigned keep_floor[3][48];  // lowest code kept, 128 when none
+  bit [2:0] saturate_at[int unsigned];  // modules with 48 kept cells, by sender crossing
 
   function void set_profile(gdk_tb_profile_e value);
     foreach (profile[m]) profile[m] = value;
@@ -114,6 +115,7 @@ class gdk_tb_generator;
   endfunction
 
   function int unsigned wanted(int m, int unsigned number);
+    if (saturate_at.exists(number) && saturate_at[number][m]) return 48;
     case (profile[m])
       PROFILE_QUIET: return 0;
       PROFILE_POISSON: return poisson(mean[m]);

@@ -35,6 +35,7 @@ class gdk_tb_env;
     stimulus = new(vif, generator);
     collector = new(vif);
     scoreboard = new(collector, chip);
+    scoreboard.stimulus = stimulus;
     generator.learn(chip);
   endfunction
 
@@ -63,6 +64,8 @@ class gdk_tb_env;
       while (stimulus.generated.size() > 0) scoreboard.add(stimulus.generated.pop_front());
       while (stimulus.aligned_view.size() > 0)
         scoreboard.align(stimulus.aligned_row.pop_front(), stimulus.aligned_view.pop_front());
+      scoreboard.now = stimulus.cycle;
+      scoreboard.horizon = stimulus.running ? stimulus.crossing + 1 : 0;
       scoreboard.poll();
     end
   endtask
@@ -113,6 +116,7 @@ class gdk_tb_env;
 
   // Status row checks
   function void check_status(gdk_tb_status entry);
+    scoreboard.pending_status.push_back(entry);
     if (!status_checked || !scoreboard.synced || scoreboard.settling()) return;
     check(entry.config_error == chip.config_error(), $sformatf(
           "row %0d: config error %0b, expected %0b for the staged %s",
@@ -226,6 +230,23 @@ class gdk_tb_env;
     upset_vif.request = 1'b1;
     while (upset_vif.done == previous) @(posedge vif.clk);
     upset_vif.request = 1'b0;
+  endtask
+
+  // Forced flip of one bit of a buffer entry, at the address of word w of a written slot
+  task flip_entry(gdk_tb_slot slot, int unsigned w, int unsigned bit_index);
+    int unsigned previous = upset_vif.done;
+    int unsigned address = (slot.address + w) % 384;
+    upset_vif.target = 4;
+    upset_vif.copy_index = address % 12;
+    upset_vif.entry_row = address / 12;
+    upset_vif.bit_index = bit_index;
+    upset_vif.request = 1'b1;
+    while (upset_vif.done == previous) @(posedge vif.clk);
+    upset_vif.request = 1'b0;
+    if (slot.flips.exists(w)) slot.flips[w][bit_index] ^= 1'b1;
+    else slot.flips[w] = 48'd1 << bit_index;
+    slot.flip_cycle[w] = stimulus.cycle;
+    gdk_tb_cover::hit($sformatf("flip_%s", gdk_tb_ecc::field_name(48'd1 << bit_index)));
   endtask
 
   // Traffic start

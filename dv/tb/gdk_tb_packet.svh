@@ -14,7 +14,10 @@ class gdk_tb_packet;
   // Collector side
   longint unsigned first_cycle;
   int unsigned first_row;
+  int unsigned first_lane;
   int unsigned word_row[$];
+  string odd_start;  // first word no packet can have
+  bit reframe;  // words dropped by a re-framing, first_lane is the new start
 
   function int unsigned length();
     return truncated ? 1 : gdk_tb_format::packet_words(count);

@@ -3,6 +3,7 @@ package gdk_tb_pkg;
 
   `include "gdk_tb_cover.svh"
   `include "gdk_tb_format.svh"
+  `include "gdk_tb_ecc.svh"
   `include "gdk_tb_config.svh"
   `include "gdk_tb_packet.svh"
   `include "gdk_tb_crossing.svh"
@@ -15,8 +16,10 @@ package gdk_tb_pkg;
   `include "gdk_tb_env.svh"
   typedef class gdk_tb_mode_tests;
   typedef class gdk_tb_release_tests;
+  typedef class gdk_tb_ecc_tests;
   `include "gdk_tb_tests.svh"
   `include "gdk_tb_tests_modes.svh"
   `include "gdk_tb_tests_release.svh"
+  `include "gdk_tb_tests_ecc.svh"
 
 endpackage

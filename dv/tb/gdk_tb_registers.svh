@@ -27,10 +27,15 @@ class gdk_tb_registers;
     foreach (data[b]) begin
       bit [15:0] target = address + 16'(b);
       if (target inside {gdk_pkg::RegMode, gdk_pkg::RegBcCount, gdk_pkg::RegRptPeriod,
-                         gdk_pkg::RegRefLatency}) begin
+                         gdk_pkg::RegRefLatency, gdk_pkg::RegEccInject + 16'd3,
+                         gdk_pkg::RegStatus, gdk_pkg::RegOutLanes}) begin
         gdk_tb_commit entry = new();
         entry.address = target;
         entry.value = data[b];
+        // The lower bytes come from the shadow, which the same write has just filled.
+        if (target == gdk_pkg::RegEccInject + 16'd3 && b >= 3) begin
+          entry.whole = {data[b], data[b-1], data[b-2], data[b-3]};
+        end
         stimulus.awaited[first+4+b] = entry;
       end
     end

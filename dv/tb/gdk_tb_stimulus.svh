@@ -13,6 +13,7 @@ class gdk_tb_commit;
   longint unsigned cycle;
   bit [15:0] address;
   bit [7:0] value;
+  bit [31:0] whole;  // EccInject as committed with its byte 3
 endclass
 
 class gdk_tb_stimulus;
@@ -45,6 +46,9 @@ class gdk_tb_stimulus;
   int unsigned releases;  // SDA releases by the target since time zero
   gdk_tb_commit awaited[int unsigned];  // by release
   gdk_tb_commit commits[$];
+  gdk_tb_commit ecc_commits[$];  // EccInject and Status, for the scoreboard
+  gdk_tb_commit last_commit;  // of any register whose commit is timed
+  longint unsigned crossing_cycle[int unsigned];  // first cycle of each crossing
   bit [2:0] built;
   bit [1:0] mode[3];
   bit [4:0] bc_count;
@@ -108,6 +112,7 @@ class gdk_tb_stimulus;
     repeat_count = 0;
     awaited.delete();
     commits.delete();
+    ecc_commits.delete();
     restart.delete();
     aligned_view.delete();
     aligned_row.delete();
@@ -127,6 +132,7 @@ class gdk_tb_stimulus;
     crossing = 0;
     zero_crossing = 0;
     history.delete();
+    crossing_cycle.delete();
     command.delete();
     raw_word.delete();
     missing.delete();
@@ -178,7 +184,11 @@ class gdk_tb_stimulus;
       releases++;
       if (awaited.exists(releases)) begin
         awaited[releases].cycle = cycle - 1;
-        commits.push_back(awaited[releases]);
+        last_commit = awaited[releases];
+        if (awaited[releases].address inside {gdk_pkg::RegEccInject + 16'd3, gdk_pkg::RegStatus})
+          ecc_commits.push_back(awaited[releases]);
+        else if (awaited[releases].address != gdk_pkg::RegOutLanes)
+          commits.push_back(awaited[releases]);
         awaited.delete(releases);
       end
     end
@@ -404,6 +414,8 @@ class gdk_tb_stimulus;
     if (phase == 1'b0) begin
       gdk_tb_crossing data = generator.next(crossing, 5'(crossing - zero_crossing));
       history[crossing] = data;
+      crossing_cycle[crossing] = cycle;
+      if (crossing_cycle.exists(crossing - 4096)) crossing_cycle.delete(crossing - 4096);
       local_id[crossing] = 5'(crossing - zero_crossing);
       if (local_id.exists(crossing - 24)) local_id.delete(crossing - 24);
       generated.push_back(data);
@@ -471,6 +483,12 @@ class gdk_tb_stimulus;
 
     if (phase == 1'b1) crossing++;
     phase = ~phase;
+  endfunction
+
+  // First cycle of a crossing, also one still to come
+  function longint unsigned cycle_of(int unsigned number);
+    if (crossing_cycle.exists(number)) return crossing_cycle[number];
+    return (phase ? cycle : cycle + 1) + 2 * (longint'(number) - longint'(crossing));
   endfunction
 
   // REQUESTS FROM THE TEST

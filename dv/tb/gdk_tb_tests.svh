@@ -8,12 +8,14 @@ class gdk_tb_tests;
   bit counters_exact = 1'b1;  // no packet left the comparison since the chip reset
   gdk_tb_mode_tests modes;
   gdk_tb_release_tests release_tests;
+  gdk_tb_ecc_tests ecc_tests;
 
   function new(gdk_tb_env env, string name);
     this.env = env;
     this.name = name;
     modes = new(this);
     release_tests = new(this);
+    ecc_tests = new(this);
     env.registers.track(env.stimulus);
     if (!$value$plusargs("CROSSINGS=%d", length)) length = 600;
   endfunction
@@ -813,10 +815,14 @@ class gdk_tb_tests;
           "mode_spread", "mode_cell_write", "target_latency_modes":
       modes.run(name);
       "repeater_link", "counter_pair", "relock_exact", "count_link": release_tests.run(name);
+      "ecc_single", "ecc_header", "ecc_field", "ecc_armed_idle", "ecc_reset_armed", "ecc_disabled",
+          "ecc_same_cycle", "ecc_reset_count", "ecc_flip", "ecc_counters":
+      ecc_tests.run(name);
       default: $fatal(1, "unknown test %s", name);
     endcase
     env.drain();
     if (counters_exact && !env.overflow_allowed) check_counters();
+    ecc_tests.check_ecc_counters();
     env.report(name);
   endtask
 

@@ -94,14 +94,37 @@ module tb_top;
   logic [MaxCells-1:0] forced_value;
 
   always @(posedge upset_if.request) begin
-    @(negedge clk);
-    case (upset_if.target)
-      0: upset_gain(upset_if.copy_index, upset_if.bit_index);
-      1: upset_threshold(upset_if.copy_index, upset_if.bit_index);
-      2: upset_enable(upset_if.copy_index, upset_if.bit_index);
-      default: upset_mask(upset_if.copy_index, upset_if.bit_index);
-    endcase
-    upset_if.done = upset_if.done + 1;
+    if (upset_if.target < 4) begin
+      @(negedge clk);
+      case (upset_if.target)
+        0: upset_gain(upset_if.copy_index, upset_if.bit_index);
+        1: upset_threshold(upset_if.copy_index, upset_if.bit_index);
+        2: upset_enable(upset_if.copy_index, upset_if.bit_index);
+        default: upset_mask(upset_if.copy_index, upset_if.bit_index);
+      endcase
+      upset_if.done = upset_if.done + 1;
+    end
+  end
+
+  // Target 4 flips one bit of the buffer entry in bank copy_index, row entry_row. The bank is
+  // forced whole, as its rows are elements of one packed vector, and between two clock edges
+  // no row is written, so every other row keeps its value. The flops keep the flipped value
+  // after the release until a new word is written.
+  localparam int unsigned BankRows = MaxDepth / MaxOutLanes;
+
+  for (genvar bank = 0; bank < MaxOutLanes; bank++) begin : g_flip_bank
+    logic [BankRows-1:0][EntryBits-1:0] flipped;
+
+    always @(posedge upset_if.request) begin
+      if (upset_if.target == 4 && upset_if.copy_index == bank) begin
+        @(negedge clk);
+        flipped = dut.u_buffer.g_bank[bank].u_bank.entry;
+        flipped[upset_if.entry_row][upset_if.bit_index] = ~flipped[upset_if.entry_row][upset_if.bit_index];
+        force dut.u_buffer.g_bank[bank].u_bank.entry = flipped;
+        #1 release dut.u_buffer.g_bank[bank].u_bank.entry;
+        upset_if.done = upset_if.done + 1;
+      end
+    end
   end
 
   task upset_gain(int unsigned copy_index, int unsigned bit_index);
