@@ -111,7 +111,7 @@ mutants-eqy:
 # without closing. make formal-pdr runs them, and make formal-deep runs every task named *_deep.
 FORMAL_DIR       := dv/formal
 FORMAL_FILE      := gdk_bufpath.sby
-FORMAL_TASKS     := safety_bounded nodrop order progress cover
+FORMAL_TASKS     := safety_bounded nodrop order progress cover ecc
 FORMAL_PDR_TASKS := safety safety_pdr safety_pdr_plain order_pdr progress_pdr nodrop_pdr
 FORMAL_KNOWN     := $(FORMAL_DIR)/known.txt
 FORMAL_OUT       := $(OUT)/formal
@@ -251,7 +251,7 @@ pnr:
 	$(LAYOUT_TABLE) $(LAYOUT_OUT) $(LAYOUT_UNITS) || status=1; \
 	$(MAKE) --no-print-directory -k pnr-equivalence tmr-check-routed tmr-gate-routed || status=1; \
 	$(MAKE) --no-print-directory -k synth synth-minimal || status=1; \
-	$(MAKE) --no-print-directory -k gate-top gate-modes gate-reset gate-xstart gate-compare gate-top-minimal gate-modes-minimal gate-xstart-minimal || status=1; \
+	$(MAKE) --no-print-directory -k gate-top gate-modes gate-reset gate-ecc gate-xstart gate-compare gate-top-minimal gate-modes-minimal gate-xstart-minimal || status=1; \
 	if [ $$status -ne 0 ]; then echo "pnr: FAIL"; else echo "pnr: every unit laid out, proved and tested"; fi; exit $$status
 
 $(addprefix pnr-,$(LAYOUT_UNITS)): pnr-%: $(LAYOUT)/units.txt $(LAYOUT)/config.mk $(LAYOUT)/units.mk $(LAYOUT)/constraints.sdc

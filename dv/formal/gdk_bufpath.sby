@@ -14,6 +14,7 @@ safety_deep deep
 nodrop_deep deep
 order_deep deep
 progress_deep deep
+ecc
 
 [options]
 proof: mode prove
@@ -32,6 +33,9 @@ pdr: timeout 600
 deep: mode bmc
 deep: depth 30
 deep: timeout 3600
+ecc: mode bmc
+ecc: depth 1
+ecc: timeout 300
 
 [engines]
 proof: smtbmc yices
@@ -39,31 +43,36 @@ bounded: abc bmc3
 cover: smtbmc yices
 pdr: abc pdr
 deep: smtbmc bitwuzla
+ecc: smtbmc yices
 
 [script]
-safety: read_slang -D FORMAL -G PROVE=7'b0001111 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
-safety_bounded: read_slang -D FORMAL -G PROVE=7'b0001111 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
-nodrop: read_slang -D FORMAL -D VALID_CONFIG -G PROVE=7'b1000000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
-order: read_slang -D FORMAL -G PROVE=7'b0010000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
-progress: read_slang -D FORMAL -G PROVE=7'b0100000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
-cover: read_slang -D FORMAL -G PROVE=7'b0000000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
-safety_pdr: read_slang -D FORMAL -G PROVE=7'b0001111 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
-safety_pdr_plain: read_slang -D FORMAL -G PROVE=7'b0001111 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
-order_pdr: read_slang -D FORMAL -G PROVE=7'b0010000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
-progress_pdr: read_slang -D FORMAL -G PROVE=7'b0100000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
-nodrop_pdr: read_slang -D FORMAL -D VALID_CONFIG -G PROVE=7'b1000000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
-safety_deep: read_slang -D FORMAL -G PROVE=7'b0001111 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
-nodrop_deep: read_slang -D FORMAL -D VALID_CONFIG -G PROVE=7'b1000000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
-order_deep: read_slang -D FORMAL -G PROVE=7'b0010000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
-progress_deep: read_slang -D FORMAL -G PROVE=7'b0100000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
-prep -top gdk_bufpath_formal
+safety: read_slang -D FORMAL -G PROVE=7'b0001111 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_ecc_dec.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+safety_bounded: read_slang -D FORMAL -G PROVE=7'b0001111 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_ecc_dec.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+nodrop: read_slang -D FORMAL -D VALID_CONFIG -G PROVE=7'b1000000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_ecc_dec.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+order: read_slang -D FORMAL -G PROVE=7'b0010000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_ecc_dec.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+progress: read_slang -D FORMAL -G PROVE=7'b0100000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_ecc_dec.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+cover: read_slang -D FORMAL -G PROVE=7'b0000000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_ecc_dec.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+safety_pdr: read_slang -D FORMAL -G PROVE=7'b0001111 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_ecc_dec.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+safety_pdr_plain: read_slang -D FORMAL -G PROVE=7'b0001111 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_ecc_dec.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+order_pdr: read_slang -D FORMAL -G PROVE=7'b0010000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_ecc_dec.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+progress_pdr: read_slang -D FORMAL -G PROVE=7'b0100000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_ecc_dec.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+nodrop_pdr: read_slang -D FORMAL -D VALID_CONFIG -G PROVE=7'b1000000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_ecc_dec.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+safety_deep: read_slang -D FORMAL -G PROVE=7'b0001111 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_ecc_dec.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+nodrop_deep: read_slang -D FORMAL -D VALID_CONFIG -G PROVE=7'b1000000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_ecc_dec.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+order_deep: read_slang -D FORMAL -G PROVE=7'b0010000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_ecc_dec.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+progress_deep: read_slang -D FORMAL -G PROVE=7'b0100000 -G STRENGTHEN=0 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_ecc_dec.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
+ecc: read_slang -D FORMAL --top gdk_ecc_formal gdk_pkg.sv gdk_ecc_dec.sv gdk_ecc_formal.sv
+~ecc: prep -top gdk_bufpath_formal
+ecc: prep -top gdk_ecc_formal
 
 [files]
 ../../rtl/gdk_pkg.sv
 ../../rtl/gdk_buffer_bank.sv
 ../../rtl/gdk_buffer.sv
 ../../rtl/gdk_alloc.sv
+../../rtl/gdk_ecc_dec.sv
 ../../rtl/gdk_outfmt.sv
 gdk_bufpath_wrap.sv
 gdk_bufpath_check.sv
 gdk_bufpath_formal.sv
+gdk_ecc_formal.sv

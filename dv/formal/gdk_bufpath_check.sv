@@ -152,7 +152,7 @@ module gdk_bufpath_check
       popped[m] = '0;
       for (int offset = 0; offset < MaxOutLanes; offset++) begin
         if (rd_req.valid && LaneCountW'(offset) < rd_req.count
-            && rd_rsp.mod[offset] == ModuleW'(m)) begin
+            && vote_module(rd_rsp.entry[offset]) == ModuleW'(m)) begin
           popped[m] = popped[m] + 1'b1;
         end
       end
@@ -318,6 +318,45 @@ module gdk_bufpath_check
     end
   end
 
+  // Data of the watched word as the formatter sends it
+  // The proof harness flips only copies of tags and start bits, so the proof
+  // compares the stored data and keeps the decoder out of the checker.
+  gdk_buf_entry_t watch_entry;
+  logic [WordW-1:0] watch_read;
+  logic watch_readable;  // no uncorrectable syndrome at its pop
+  logic watch_damaged;  // taken with an uncorrectable syndrome
+  logic [WordW-1:0] watch_stored;  // its data as stored, sent in that case
+
+  assign watch_entry = rd_rsp.entry[ahead];
+
+`ifdef FORMAL
+  assign watch_read = watch_entry.data;
+  assign watch_readable = 1'b1;
+`else
+  always_comb begin
+    logic [CheckW-1:0] syndrome;
+    syndrome = ecc_check_bits(watch_entry.data) ^ watch_entry.check;
+    watch_read = watch_entry.data;
+    watch_readable = syndrome == '0 || $countones(syndrome) == 1;
+    for (int bit_index = 0; bit_index < WordW; bit_index++) begin
+      if (syndrome == EccColumns[bit_index]) begin
+        watch_read[bit_index] = !watch_entry.data[bit_index];
+        watch_readable = 1'b1;
+      end
+    end
+  end
+`endif
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_damaged <= 1'b0;
+      watch_stored  <= '0;
+    end else if (take_now) begin
+      watch_damaged <= !watch_readable;
+      watch_stored  <= watch_entry.data;
+    end
+  end
+
   // Rows with the word waiting past K rows from its visibility row
   logic late;
   logic gap;
@@ -380,8 +419,8 @@ module gdk_bufpath_check
   if (PROVE[4]) begin : g_order
     a_watch_popped :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !take_now || (rd_rsp.word[ahead] == watch_word && rd_rsp.mod[ahead] == watch_module
-            && rd_rsp.sop[ahead] == watch_start));
+        !take_now || (watch_read == watch_word && vote_module(watch_entry) == watch_module
+            && vote_sop(watch_entry) == watch_start));
     a_watch_output :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(watching && on_output) || (out_strobe && out_word[watch_lane] == watch_word));
@@ -429,11 +468,12 @@ module gdk_bufpath_check
   assert property (@(posedge clk) disable iff (!rst_n) !flush |-> occupied <= wide_t'(limit));
   a_watch_popped :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take_now |-> rd_rsp.word[ahead] == watch_word && rd_rsp.mod[ahead] == watch_module
-      && rd_rsp.sop[ahead] == watch_start);
+      take_now |-> (!watch_readable || watch_read == watch_word)
+      && vote_module(watch_entry) == watch_module && vote_sop(watch_entry) == watch_start);
   a_watch_output :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take_now |=> out_strobe && out_word[watch_lane] == watch_word);
+      take_now |=> out_strobe
+      && out_word[watch_lane] == (watch_damaged ? watch_stored : watch_word));
   a_watch_no_gap :
   assert property (@(posedge clk) disable iff (!rst_n) watching && !watch_start && ahead == '0
       && compose && !discard && !on_output && row_slots != '0 |-> take_now);

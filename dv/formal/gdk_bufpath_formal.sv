@@ -3,7 +3,8 @@ module gdk_bufpath_formal
   import gdk_pkg::*;
 #(
     parameter logic [6:0] PROVE = '1,
-    parameter bit STRENGTHEN = 1'b1  // assert the invariants that make induction close
+    parameter bit STRENGTHEN = 1'b1,  // assert the invariants that make induction close
+    parameter bit INJECT = 1'b1  // flip one copy of a tag or start bit in chosen words
 ) (
     input logic                                         clk,
     input logic                                         buffer_reset,   // sent in this crossing
@@ -17,6 +18,10 @@ module gdk_bufpath_formal
     input logic                                         config_error,
     input logic                                         overflow,
     input logic                                         unlocked,
+    input logic                                         ecc_error,
+    input logic                                         inject_arm,
+    input logic [GroupWordW-1:0]                        inject_index,
+    input logic [ EntryBitW-1:0]                        inject_bit,
     input logic                                         watch_request,
     input logic                                         watch_slot,
     input logic [      LenW-1:0]                        watch_index
@@ -71,6 +76,26 @@ module gdk_bufpath_formal
   always_ff @(posedge clk) begin
     if (!rst_n || buffer_apply) begin
       ctrl <= staged;
+    end
+  end
+
+  // INJECTION
+  // The register stand-in arms one single-bit flip at a time and clears it
+  // when the buffer reports it done. An entry thus takes at most one flip, in
+  // a copy of its tag or start bit, which the voting must absorb.
+  gdk_inject_t inject;
+  logic        inject_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !INJECT) begin
+      inject <= '0;
+    end else if (inject_done) begin
+      inject.armed <= 1'b0;
+    end else if (!inject.armed && inject_arm) begin
+      inject.armed <= 1'b1;
+      inject.two   <= 1'b0;
+      inject.index <= inject_index;
+      inject.first <= inject_bit;
     end
   end
 
@@ -146,6 +171,9 @@ module gdk_bufpath_formal
       .config_error(config_error),
       .overflow    (overflow),
       .unlocked    (unlocked),
+      .ecc_error   (ecc_error),
+      .inject      (inject),
+      .inject_done (inject_done),
       .alloc_req   (alloc_req),
       .alloc_rsp   (alloc_rsp),
       .alloc_status(alloc_status),
@@ -192,7 +220,6 @@ module gdk_bufpath_formal
   localparam int unsigned Banks = CFG.banks;
   localparam int unsigned Rows = CFG.depth / CFG.banks;
   localparam int unsigned AddressW = $clog2(CFG.depth);
-  localparam int unsigned EntryW = 1 + ModuleW + WordW;
   localparam int unsigned StoredW = $clog2(CFG.depth + 1);
   localparam int unsigned TallyW = StoredW + 1;  // as in the checker
 
@@ -207,12 +234,6 @@ module gdk_bufpath_formal
   typedef logic [StoredW-1:0] stored_t;
   typedef logic signed [11:0] val_t;
 
-  typedef struct packed {
-    logic               sop;
-    logic [ModuleW-1:0] mod;
-    logic [WordW-1:0]   word;
-  } entry_t;
-
   logic rst_q = 1'b0;
   logic apply_q;
   logic [1:0] request_q;
@@ -223,7 +244,7 @@ module gdk_bufpath_formal
     request_q <= rst_n ? {request_q[0], alloc_req.valid} : '0;
   end
 
-  entry_t [CFG.depth-1:0] slot_word;  // buffer word by address
+  gdk_buf_entry_t [CFG.depth-1:0] slot_word;  // buffer entry by address
   address_t head_address;
   address_t tail_address;
   stored_t stored;
@@ -262,28 +283,28 @@ module gdk_bufpath_formal
     stored_t position;
     stored_t length;
     logic [CFG.max_words-1:0] inner_start;
-    entry_t entry;
-    entry_t after;
+    gdk_buf_entry_t entry;
+    gdk_buf_entry_t after;
 
     assign entry = slot_word[address];
     assign position = stored_t'(address_t'(address_t'(address) - head_address));
-    assign length = entry.word[TruncatedBit] ? stored_t'(1)
-        : stored_t'(LengthTable[entry.word[CountLsb+:4]]);
+    assign length = entry.data[TruncatedBit] ? stored_t'(1)
+        : stored_t'(LengthTable[entry.data[CountLsb+:4]]);
     assign after = slot_word[address_t'(address_t'(address) + address_t'(length))];
 
     for (genvar step = 1; step < CFG.max_words; step++) begin : g_inner
       assign inner_start[step] = stored_t'(step) < length
-          && slot_word[address_t'(address + step)].sop;
+          && vote_sop(slot_word[address_t'(address + step)]);
     end
     assign inner_start[0] = 1'b0;
 
-    assign start_ok[address] = position >= stored || !entry.sop
-        || ((entry.word[TruncatedBit] || entry.word[CountLsb+:CountW] <= CountW'(CFG.cells))
+    assign start_ok[address] = position >= stored || !vote_sop(entry)
+        || ((entry.data[TruncatedBit] || entry.data[CountLsb+:CountW] <= CountW'(CFG.cells))
             && position + length <= stored && inner_start == '0
-            && (position + length == stored || after.sop));
+            && (position + length == stored || vote_sop(after)));
 
     for (genvar m = 0; m < MaxModules; m++) begin : g_tag
-      assign tag_hit[address][m] = position < stored && entry.mod == ModuleW'(m);
+      assign tag_hit[address][m] = position < stored && vote_module(entry) == ModuleW'(m);
     end
   end
 
@@ -301,13 +322,13 @@ module gdk_bufpath_formal
     end
     for (int step = 0; step < CFG.max_words; step++) begin
       if (LenW'(step) < u_bufpath.u_outfmt.remaining
-          && slot_word[address_t'(head_address + address_t'(step))].sop) begin
+          && vote_sop(slot_word[address_t'(head_address + address_t'(step))])) begin
         chain_ok = 1'b0;
       end
     end
     if (stored_t'(u_bufpath.u_outfmt.remaining) < stored
-        && !slot_word[address_t'(head_address
-            + address_t'(u_bufpath.u_outfmt.remaining))].sop) begin
+        && !vote_sop(slot_word[address_t'(head_address
+            + address_t'(u_bufpath.u_outfmt.remaining))])) begin
       chain_ok = 1'b0;
     end
   end
@@ -325,19 +346,24 @@ module gdk_bufpath_formal
     window_ok = rd_rsp.avail == ((stored >= stored_t'(CFG.out_lanes)) ?
         LaneCountW'(CFG.out_lanes) : LaneCountW'(stored));
     for (int offset = 0; offset < CFG.out_lanes; offset++) begin
-      entry_t entry;
+      gdk_buf_entry_t entry;
       entry = slot_word[address_t'(head_address + address_t'(offset))];
-      if (offset < int'(rd_rsp.avail) && (rd_rsp.sop[offset] != entry.sop
-          || rd_rsp.mod[offset] != entry.mod
-          || (rd_rsp.word[offset] & WordMask) != (entry.word & WordMask))) begin
+      if (offset < int'(rd_rsp.avail) && (rd_rsp.entry[offset].sop != entry.sop
+          || rd_rsp.entry[offset].mod != entry.mod
+          || rd_rsp.entry[offset].check != entry.check
+          || (rd_rsp.entry[offset].data & WordMask) != (entry.data & WordMask))) begin
         window_ok = 1'b0;
       end
     end
 
     // the watched word sits at its place
     watch_ok = u_check.ahead < TallyW'(stored)
-        && slot_word[address_t'(head_address + address_t'(u_check.ahead))]
-        == {u_check.watch_start, u_check.watch_module, u_check.watch_word};
+        && vote_sop(slot_word[address_t'(head_address + address_t'(u_check.ahead))])
+            == u_check.watch_start
+        && vote_module(slot_word[address_t'(head_address + address_t'(u_check.ahead))])
+            == u_check.watch_module
+        && slot_word[address_t'(head_address + address_t'(u_check.ahead))].data
+            == u_check.watch_word;
 
     // Rows taken in full since the write carried n * L words less one per
     // status row among them, counted back from the phase of the last one.
@@ -477,6 +503,10 @@ module gdk_bufpath_formal
     m_count :
     assume property (@(posedge clk) count[m] <= 4'(CFG.cells));
   end
+
+  m_inject_copy :
+  assume property (@(posedge clk)
+      !inject_arm || (int'(inject_bit) >= CodeBits && int'(inject_bit) < EntryBits));
 
 `ifdef VALID_CONFIG
   m_valid :

@@ -11,6 +11,9 @@ module gdk_bufpath_wrap
     input  logic                                           config_error,
     input  logic                                           overflow,
     input  logic                                           unlocked,
+    input  logic                                           ecc_error,
+    input  gdk_inject_t                                    inject,
+    output logic                                           inject_done,
     input  gdk_alloc_req_t                                 alloc_req,
     output gdk_alloc_rsp_t                                 alloc_rsp,
     output gdk_alloc_status_t                              alloc_status,
@@ -46,12 +49,14 @@ module gdk_bufpath_wrap
   gdk_buffer #(
       .CFG(CFG)
   ) u_buffer (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .buf_wr (buf_wr),
-      .rd_req (rd_req),
-      .rd_rsp (rd_rsp),
-      .discard(discard)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .buf_wr     (buf_wr),
+      .rd_req     (rd_req),
+      .rd_rsp     (rd_rsp),
+      .discard    (discard),
+      .inject     (inject),
+      .inject_done(inject_done)
   );
 
   // OUTPUT
@@ -65,6 +70,7 @@ module gdk_bufpath_wrap
       .config_error(config_error),
       .overflow    (overflow),
       .unlocked    (unlocked),
+      .ecc_error   (ecc_error),
       .rd_req      (rd_req),
       .rd_rsp      (rd_rsp),
       .discard     (discard),
