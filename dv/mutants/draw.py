@@ -64,12 +64,27 @@ def faults(text):
     return found
 
 
-def candidates(files):
+def added_lines(path, since):
+    """Line numbers of path that are new or changed since the given revision."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", path], cwd=ROOT, capture_output=True, text=True,
+                          check=True).stdout
+    if not diff and subprocess.run(["git", "cat-file", "-e", f"{since}:{path}"], cwd=ROOT).returncode != 0:
+        return None
+    numbers = set()
+    for start, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        numbers.update(range(int(start), int(start) + int(count or 1)))
+    return numbers
+
+
+def candidates(files, since=None):
     found = {}
     for path in files:
         lines = (ROOT / path).read_text().splitlines()
         end = next((number for number, line in enumerate(lines) if "// ASSERTIONS" in line), len(lines))
+        new = added_lines(path, since) if since else None
         for number, line in enumerate(lines[:end], start=1):
+            if since and new is not None and number not in new:
+                continue
             if re.search(STATEMENT, line) and not re.search(LEFT_OUT, line) and faults(line.strip()):
                 found[f"{path}:{number}"] = line.strip()
     return found
@@ -95,11 +110,12 @@ def main():
     parser.add_argument("--data", type=int, default=0, help="data lines to add")
     parser.add_argument("--per-file", type=int, default=2, help="most rows of one RTL file in the table")
     parser.add_argument("--table", default="dv/mutants/table.tsv")
+    parser.add_argument("--since", help="draw only lines added or changed since this git revision")
     parser.add_argument("--list", action="store_true", help="print the candidate lines and stop")
     arguments = parser.parse_args()
 
     files = [name for name in (ROOT / "rtl/gdk_conc_default.f").read_text().split() if name.endswith(".sv")]
-    lines = candidates(files)
+    lines = candidates(files, arguments.since)
     if arguments.list:
         print("\n".join(f"{key:32} {kind(text):8} {text}" for key, text in lines.items()))
         return 0
@@ -139,8 +155,9 @@ def main():
     draw = len(re.findall(r"^# draw ", text, re.MULTILINE)) + 1
     first, last = added[0].split("\t")[0], added[-1].split("\t")[0]
     with table.open("a") as output:
+        scope = f", lines changed since {arguments.since}" if arguments.since else ""
         output.write(f"# draw {draw}: seed {arguments.seed}, {arguments.control} control and {arguments.data} data "
-                     f"rows, {first} to {last}\n" + "\n".join(added) + "\n")
+                     f"rows{scope}, {first} to {last}\n" + "\n".join(added) + "\n")
     print("\n".join(added))
     return 0
 
