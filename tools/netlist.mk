@@ -22,6 +22,9 @@ GATE_MODES_SEED      ?= 71
 GATE_RESET_TEST      ?= reset_chip
 GATE_RESET_CROSSINGS ?= 200
 GATE_RESET_SEED      ?= 18
+GATE_ECC_TEST        ?= ecc_counters
+GATE_ECC_SEED        ?= 175
+GATE_ECC_ARGS        ?= +LANES=1 +ENABLE=1
 GATE_MINIMAL_TEST    ?= mode_minimal
 GATE_MINIMAL_SEED    ?= 88
 GATE_COMPARE_TEST    ?= mode_buffer_reset
@@ -36,7 +39,8 @@ EQ_BUILD      ?= $(OUT)/eqcheck
 EQ_BUDGET     ?= 3600
 EQ_THREADS    ?= 2
 
-.PHONY: gate-top gate-xstart gate-modes gate-reset gate-compare gate-top-minimal gate-modes-minimal gate-xstart-minimal pnr-equivalence pnr-equivalence-synth
+.PHONY: gate-top gate-xstart gate-modes gate-reset gate-ecc gate-compare gate-top-minimal gate-modes-minimal gate-xstart-minimal
+.PHONY: pnr-equivalence pnr-equivalence-synth
 
 # TOP-LEVEL NETLIST
 # run_sim: name, what runs, command. The command writes its log into a folder of its own, and the run passes
@@ -82,6 +86,10 @@ gate-modes:
 
 gate-reset:
 	$(call run_gate,gate-reset,$(GATE_NETLIST),dv/gate/tb_top_netlist.f,tb_top,$(GATE_RESET_SEED),+TEST=$(GATE_RESET_TEST) +CROSSINGS=$(GATE_RESET_CROSSINGS))
+
+# Single and double errors injected into buffer words at one lane, corrected, passed on and counted
+gate-ecc:
+	$(call run_gate,gate-ecc,$(GATE_NETLIST),dv/gate/tb_top_netlist.f,tb_top,$(GATE_ECC_SEED),+TEST=$(GATE_ECC_TEST) $(GATE_ECC_ARGS))
 
 # The RTL and the netlist run the same test and seed, and each writes the output rows and packet
 # decisions that the testbench sees. The two records must be identical.
