@@ -94,7 +94,7 @@ Second review of the plan
      - The three copies of a triplicated register have the same clock, reset and next value, so synthesis may merge them and reduce the voter to a wire. No RTL test or equivalence check would notice.
      - serious
      - Every copy is its own preserved wrapper (``gdk_tmr_copy``) with keep attributes, and the synthesized netlist is checked for three flops per bit and simulated with forced upsets.
-     - ``make tmr-check`` (5197 bits, three distinct flops each), ``make tmr-gate``, ``regs/forced_upset``, ``top/upsets``, and on the routed register file at its one-module size ``make tmr-check-routed`` and ``make tmr-gate-routed``.
+     - ``make tmr-check`` (5217 bits, three distinct flops each), ``make tmr-gate``, ``regs/forced_upset``, ``top/upsets``, and on the routed register file at its one-module size ``make tmr-check-routed`` and ``make tmr-gate-routed``.
    * - DR-14
      - A lane that repeats one word stays locked at the old delay, its headers mismatch by one crossing from then on, and its cells stay zero until a link reset.
      - serious
@@ -138,3 +138,48 @@ Found during design
      - serious
      - A searching lane neither counts nor locks while a counter reset is less than 16 crossings old, so it locks only on words sent after the reset.
      - ``top/count_link`` (link resets in the first, a middle and the last crossing of the count-up after a counter reset, with the aligner model), ``gdk_aligner/cpair`` (a link reset two crossings after a counter reset, against the unit model).
+
+Review of the buffer ECC
+------------------------
+
+The plan of the buffer ECC was reviewed on its own before design work, with the requirements, the plan and the documents of the block as built. The last row was found during design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Tests and runs
+   * - DR-26
+     - A double error in a header's count at 12 saturated lanes misframes the receiver, and with no idle word on the lanes it never regains its framing.
+     - serious
+     - The status word gives the lane of the first packet start in its row, and the row index shrinks to 5 bits to make room. A receiver that misses that start re-frames there (Gandaki-CONC interface, Output rows).
+     - ``top/ecc_header`` (double errors in header counts under saturated 12-lane traffic, the collector re-frames at the next status row with a start and checks every later packet against the model), ``gdk_bufpath/ecc``.
+   * - DR-27
+     - An injection that flips two copies of one voted tag bit credits a word of module 0 to module 2, so the occupancy leaks or the total passes the depth and every packet is dropped.
+     - serious
+     - A two-bit injection chooses among the 39 code bits only. The allocator asserts that a drain never exceeds a module's occupancy. An upset of two copies of one bit is stated as outside what the code corrects.
+     - ``top/ecc_single`` (one copy of each tag and start bit, at 12 and 1 lanes), ``top/ecc_flip`` (forced flips of buffer entries), ``gdk_bufpath/ecc``. The drain assertion runs in every buffer-path and top-level test.
+   * - DR-28
+     - The status word has no free bit for the uncorrectable-word flag.
+     - minor
+     - The row index shrinks to 5 bits, which leaves room for the flag and the start lane.
+     - The collector checks the index, the start lane and the flag of every status row in every top-level test, and ``regs/ecc_status`` checks the flag.
+   * - DR-29
+     - An injection armed when the next write group is discarded, when module 0 is disabled, or in the cycle of its own clear had no defined outcome, and only header words could be hit.
+     - minor
+     - The injection acts on the first write group written after its commit that has a word at the chosen index, after the late select, and a software write wins over the clear.
+     - ``top/ecc_armed_idle``, ``top/ecc_reset_armed``, ``top/ecc_disabled``, ``top/ecc_same_cycle``, ``top/ecc_field`` (a field word and the last word of a 21-word packet), ``regs/ecc_inject``, ``gdk_regfile/ecc``.
+   * - DR-30
+     - A flush that finishes by the count of an uncorrected header reads count 36 for a 3-word packet and never ends. A word at 1 lane sits in the read window for many samples and could be counted many times.
+     - minor
+     - The finish follows the voted start bits, every reader votes, and each word is counted once at its pop.
+     - ``top/ecc_reset_count`` at 1 and 12 lanes, ``top/ecc_counters`` at 1 lane, ``gdk_bufpath/ecc_resets``.
+   * - DR-31
+     - The finish by voted start bits cannot tell whether the finished packet ends at the last word of a read window that fills every lane, because the next word lies outside the response. Waiting a row moves the switch row by eight rows with no error, and falling back on the count lets a corrupted count cut the finish short.
+     - minor
+     - The buffer reads the start copies of the word after the window through a second read port of each bank and reports its voted start bit, or a start where no word follows.
+     - ``gdk_bufpath/finish_window`` (nothing, a packet, or a packet written late behind the finished packet, with the entry after the window holding a word of the previous lap whose start bit is clear) and mutation row M34.

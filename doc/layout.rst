@@ -16,7 +16,7 @@ Unit                Top module             Cells, whole    Laid out             
 ==================  =====================  ==============  =====================  =================================
 timing              ``gdk_timing``         246             whole
 I2C target          ``gdk_i2c_target``     365             whole
-register file       ``gdk_regfile``        91,647          1 module (42,398)      gains and thresholds of 144 cells
+register file       ``gdk_regfile``        92,257          1 module (42,583)      gains and thresholds of 144 cells
 aligner             ``gdk_aligner``        133,835         1 module (44,764)      36 lanes of 32-offset search
 calibration         ``gdk_calib``          42,965          whole
 selector            ``gdk_select``         19,711          whole
@@ -25,8 +25,8 @@ super trigger cell  ``gdk_stc``            16,656          whole
 repeater            ``gdk_repeater``       13,424          whole
 packer              ``gdk_packer``         26,307          whole
 allocator           ``gdk_alloc``          7,541           whole
-buffer              ``gdk_buffer``         92,509          96 words (46,926)      384 words of flops
-output formatter    ``gdk_outfmt``         2,939           whole
+buffer              ``gdk_buffer``         131,046         96 words (69,431)      384 words of flops
+output formatter    ``gdk_outfmt``         5,151           whole
 ==================  =====================  ==============  =====================  =================================
 
 The cell counts are those of ``make synth-unit`` with the unit's file list. Calibration and best choice are above 40,000 cells and are laid out whole, because their half-select fan-out and sorting network are the paths we most need to see after layout.
@@ -82,14 +82,14 @@ Path              Content
 Results
 -------
 
-Every unit passes at both corners with every net routed and no router DRC violation (``make -j4 pnr``, which took 21 minutes in all with four units laid out at a time). The cells are those after layout, with the port and hold buffers and without fill. Slacks are in ns, from the parasitics extracted from the routed layout.
+Every unit passes at both corners with every net routed and no router DRC violation. The register file, the allocator, the buffer and the formatter were laid out again for the buffer ECC (``make pnr-regfile pnr-alloc pnr-buffer pnr-outfmt``), and the buffer and the formatter once more after their last change. The other units have not changed since the last full ``make -j4 pnr``, which took 21 minutes with four units laid out at a time. The cells are those after layout, with the port and hold buffers and without fill. Slacks are in ns, from the parasitics extracted from the routed layout.
 
 ===========  ========  ======  ========  =======  ==========  =========  ==========  =========  ========  ===
 Unit         Size      Cells   Area um2  Die mm2  Setup slow  Hold slow  Setup fast  Hold fast  Unrouted  DRC
 ===========  ========  ======  ========  =======  ==========  =========  ==========  =========  ========  ===
 timing       whole     390     6044      0.020    4.503       0.354      8.129       0.201      0         0
 i2c_target   whole     508     8428      0.020    7.815       0.535      8.965       0.197      0         0
-regfile      1 module  49310   745833    3.028    4.403       0.300      7.549       0.190      0         0
+regfile      1 module  49588   743499    3.028    4.539       0.296      7.623       0.186      0         0
 aligner      1 module  57981   826668    1.796    6.457       0.265      7.815       0.171      0         0
 calib        whole     52831   722164    2.220    3.680       0.296      7.154       0.159      0         0
 select       whole     34236   465310    3.386    3.495       0.332      7.310       0.180      0         0
@@ -98,11 +98,11 @@ stc          whole     20341   258427    0.884    4.723       0.284      7.640  
 repeater     whole     21513   364896    0.792    8.134       0.305      9.112       0.197      0         0
 packer       whole     37818   555557    2.372    2.944       0.220      6.970       0.178      0         0
 alloc        whole     8062    88008     0.250    3.204       0.302      7.047       0.178      0         0
-buffer       96 words  56188   699604    1.538    3.956       0.364      5.648       0.194      0         0
-outfmt       whole     4631    60245     0.160    0.965       0.282      2.001       0.193      0         0
+buffer       96 words  83030   1020590   2.132    3.214       0.287      5.420       0.190      0         0
+outfmt       whole     6916    86022     0.270    0.565       0.252      1.843       0.192      0         0
 ===========  ========  ======  ========  =======  ==========  =========  ==========  =========  ========  ===
 
-Best choice places its entries by rank, one level of compares a stage, and keeps 5.98 ns at the slow corner. In calibration the worst path ends at the ``cal`` output. The formatter has the least slack of all (0.97 ns), from the read response to the read request under the 7 ns output delay.
+Best choice places its entries by rank, one level of compares a stage, and keeps 5.98 ns at the slow corner. In calibration the worst path ends at the ``cal`` output. The formatter has the least slack of all (0.57 ns), from the read response through the voted start bits to the read request under the 7 ns output delay.
 
 The hold slacks are below the 0.2 ns margin in places, because the margin steers the repair and is not a limit. The die of the wide units is set by their ports, which is why select has a cell utilization of about 14 % and the register file of about 25 %.
 

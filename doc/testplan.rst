@@ -26,9 +26,15 @@ Testbench              Runs                            What it covers
 ``gdk_compact``        random masks                    compaction of random, empty, full, alternating and single-bit masks
 ``gdk_packer``         random, full                    every packet word against an independent packet builder, truncated
                                                        packets, error flags, write-group timing
-``gdk_bufpath``        sizes to headroom               allocator, buffer and formatter against a row-exact model, every
+``gdk_bufpath``        sizes to finish_window          allocator, buffer and formatter against a row-exact model, every
                                                        profile, lane counts, invalid settings, buffer resets in mid-packet,
-                                                       writes under traffic, the proof build
+                                                       writes under traffic, the proof build, single and double injections
+                                                       against the model's code, a finish that ends at the last word of a
+                                                       full read window
+``gdk_ecc``            extremes to syndromes           the SECDED decoder against a code written from the specification's
+                                                       column table: every single flip of the 39 code bits corrected, all
+                                                       741 pairs detected, over extreme and random data, every triple of
+                                                       eight words, and all 128 syndromes
 =====================  ==============================  ========================================================================
 
 Top-level testbench
@@ -101,6 +107,8 @@ Aligner model
 ^^^^^^^^^^^^^
 
 Most tests leave the crossings around a lane event or a link reset to the tolerances above. The ``repeater_link``, ``counter_pair``, ``relock_exact`` and ``count_link`` tests switch on a model of the aligner, written from the specification, and compare those crossings exactly too. The model searches all 32 offsets and locks at the lowest one that reaches ``LockGood``, and a used lane gives the cells of the word it delays. Every lane word arrives whole in these tests, so the model does not check that ``w2`` was received.
+
+The model follows the buffer ECC from the specification. It numbers the words of every write group, finds the group and word that an armed injection hits from the commit cycle of ``EccInject`` at the pins, keeps the write address of every buffered word (groups that arrive while the buffer discards leave it where it is), and predicts the data of every word that leaves, the start lane and uncorrectable bit of every status row, ``EccCorrected``, ``EccUncorrectable`` and ``Status`` bit 5. The collector frames the output as a receiver does, by the count of each first word, and applies the re-framing rule of the specification at every status row. The packets that a receiver loses between a corrupted count and the re-framing row are the ones the model predicts, and every packet after that row is compared. Every top-level test ends by reading both counters and ``Status`` bit 5 against the model.
 
 - The lanes take the new ``D`` in the crossing ``y`` in which a link reset acts. The aligned crossings take it from the crossing aligned in ``y + 2``, so the one aligned in ``y + 1`` keeps the sender crossing and the counter of the old ``D``.
 - The aligned crossing counter follows the three rules of the specification crossing by crossing, each with the ``D`` of its own aligned crossing. Every counter reset is thus followed on its own, also where a link reset changes ``D`` while the counter counts up.
@@ -230,6 +238,26 @@ Test                   What it covers                                           
 ``relock_exact``       The ``relock_burst`` case with the aligner model and ``LockBad`` of 2, so   Lane relock in a burst
                        every packet of module 0 is compared through the loss of lock and the
                        relock, together with ``LockLoss[0]`` and ``Relock[0]``.
+``ecc_single``         One flipped entry bit in every field (data, check bits, each copy of the    DR-27, buffer ECC
+                       tag and the start bit) under Poisson and saturated traffic, at 12 lanes
+                       and at 1 lane, corrected or outvoted and counted once
+``ecc_header``         Two flipped count bits of a first word under saturated 12-lane traffic.     DR-26
+                       The word leaves as stored, the collector re-frames at the next status
+                       row with a start, and every later packet is compared
+``ecc_field``          Double errors in a field word and in the last word of a 21-word packet      DR-29
+``ecc_armed_idle``     Injection armed before traffic and while no module is enabled               DR-29
+``ecc_reset_armed``    A hit group discarded by a buffer reset, and an injection armed during      DR-29
+                       the flush, which hits the first group after the switch
+``ecc_disabled``       Module 0 disabled, so the packet of module 1 starts its group at word 0     DR-29
+``ecc_same_cycle``     A write of ``EccInject`` committed in the cycle the injection acts wins     DR-29
+``ecc_reset_count``    Buffer reset while the finishing packet has a corrupted count, at 12 and    DR-30
+                       1 lanes. The finish follows the start bits and the switch row is as
+                       specified
+``ecc_flip``           Forced single-bit flips of buffer entries that hold words not yet sent,     DR-27
+                       at 12 and 1 lanes, with the model computing each word's address
+``ecc_counters``       ``EccCorrected``, ``EccUncorrectable`` and ``Status`` bit 5 at 1 lane,      DR-30
+                       where a word waits in the read window for many rows, and the clear of
+                       ``Status`` bit 5
 ``count_link``         Link resets that raise and lower ``D`` between ``+LOW`` and ``+HIGH`` act   Link reset that changes ``D``
                        in the first, a middle and the last crossing of the count-up after a        during the count-up after a
                        counter reset, under Poisson or burst traffic (``+BURST``). The pairs are   counter reset
@@ -327,6 +355,8 @@ Test                           What it covers
 ``first_cycle_after_reset``    No acknowledge and no output row in reset, then an I2C write and the phase-fixing strobe in the first cycle out of reset, then a counter, orbit, link and buffer reset, each followed by an I2C write in the first cycle of the crossing where it acts and a snapshot in that crossing, a staged lane count that misses one switch and takes the next, and packet framing after the switches
 ``counters_and_snapshot``      Live crossing id, bunch and orbit after counter and orbit resets and across an orbit wrap, a bunch read latched across a counter reset, counter and orbit resets in the last bunch of an orbit, ``Packets`` growing by one a crossing, fast-command errors for seven invalid words, phase errors for missing and off-phase strobes whose words are not executed, sticky status bit clearing, packet framing under off-phase strobes, all 36 snapshot words with the snapshot bunch, orbit and crossing id, and a module with neither reservation nor cap whose drops set the overflow bit and status word flag, count in ``Drops`` and flag its next packet
 ``forced_upset``               Three single-bit upsets of one copy of a triplicated register under traffic (best-choice count, a gain, a mask, a threshold, active enables, a staged cap, active lane count or mode), the upset counter advancing by one each time, every register reading its written value, and three packets per crossing with consecutive crossing ids throughout
+``ecc_inject``                 ``EccInject`` reset value, every field written and read back, the bits above the fields, an upset of one copy outvoted and counted in ``Upsets``, a reset in mid-traffic with an access in the first cycle after it, and an injection with a word index of 42 or more that stays armed under traffic, in both builds
+``ecc_status``                 ``EccCorrected``, ``EccUncorrectable`` and ``Status`` bit 5 from forced error counts of the formatter, the W1C clear, and the uncorrectable bit of the next status word
 ``lane_lock_status``           All 36 lanes locked after traffic starts, one quiet lane losing lock and relocking, the lock-lost status bit, the status word unlocked flag, every lane dropping at a link reset, a reference latency that takes effect only at the next link reset and puts every lane out of range, and the per-module relock and lock-loss counters
 =============================  ==================================================================================
 
@@ -347,6 +377,8 @@ Target                     Netlist                                     Check
 ``gate-top``               default build, ``make synth``               one top-level run checked by the reference model
 ``gate-modes``             default build, ``make synth``               every mode on every module, checked by the model
 ``gate-reset``             default build, ``make synth``               a chip reset under traffic, checked by the model
+``gate-ecc``               default build, ``make synth``               single and double errors injected into buffer words
+                                                                       at one lane, checked by the model
 ``gate-xstart``            default build, ``make synth``               known outputs after a reset from x
 ``gate-compare``           default build, ``make synth``, and the RTL  output rows and packet decisions the same as the RTL's
 ``gate-top-minimal``       minimal build, ``make synth-minimal``       one top-level run checked by the reference model
@@ -379,6 +411,7 @@ The netlist of ``gdk_conc`` and the cell models replace the RTL in ``tb_top``, a
 - ``gate-top-minimal`` runs the same test and seed on the netlist of the minimal build.
 - ``gate-modes-minimal`` runs seed 88 with ``+TEST=mode_minimal`` on the netlist of the minimal build. It reads the build register, asks for the three modes that are not built, and checks the configuration error and the threshold packets that replace them under Poisson and saturated traffic.
 - ``gate-modes`` runs seed 71 with ``+TEST=mode_each`` and its default of 600 crossings, on 12 output lanes with Poisson traffic of mean 8 on every module. Modules 0, 1 and 2 start in best-choice (N of 6), super-trigger-cell and repeater mode (k of 3), so the first round has three different modes in one crossing. Each of the four rounds of 150 crossings moves every module one mode on, with N of 7, 10 and 13, until every module has run in every mode. The test fails unless the model expected a packet of each mode from each module.
+- ``gate-ecc`` runs seed 175 with ``+TEST=ecc_counters +LANES=1 +ENABLE=1``: twelve injections into word 0 of a write group at one lane, eight of one entry bit and four of two code bits that keep the packet's length, with every output word, ``EccCorrected``, ``EccUncorrectable`` and ``Status`` bit 5 checked against the model.
 - ``gate-reset`` runs seed 18 with ``+TEST=reset_chip +CROSSINGS=200``. After 60 crossings of saturated traffic ``rst_n`` falls with packets in the buffer and on the output lanes. While it is low the strobe and the lanes are idle, no row may leave and the I2C target must not acknowledge a read. The strobe, the lanes and I2C start again in the first cycle after the reset. The first accesses read the chip id and a threshold at its reset value, and the phase error counter must be 0. The chip is then configured again and runs 200 crossings of Poisson traffic.
 - ``gate-compare`` runs seed 92 with ``+TEST=mode_buffer_reset`` and its default of 600 crossings twice, first on the RTL with the command line of ``make test`` and then on the netlist. It fails unless both runs pass and their records are identical. ``GATE_COMPARE_TEST``, ``GATE_COMPARE_SEED`` and ``GATE_COMPARE_ARGS`` set another run. Note that the two runs must take the same plusargs. At ``+CROSSINGS=200`` the last Poisson phase of this test is 400 crossings shorter, which leaves 400 fewer packets of each module and other full and truncated counts, while the rows before the drain are the same as at 600.
 
@@ -431,7 +464,7 @@ Check                    Fault in the copy                                      
 Results
 ~~~~~~~
 
-Each figure below was taken with the make target named in it, on the shared machine with other jobs running, so the run times are rough. The routed register file and every unit were checked on the outputs of one layout run of every unit.
+Each figure below was taken with the make target named in it, on the shared machine with other jobs running, so the run times are rough. The register file, the allocator, the buffer and the formatter were laid out again for the buffer ECC and their routed netlists proved again. The other units' figures come from the last layout run of every unit, and their RTL has not changed since. The netlist tests ran on the netlists of ``make synth`` and ``make synth-minimal`` of the current RTL.
 
 =========================  ======================================================  ==========
 Target                     Result                                                  Run time
@@ -457,7 +490,7 @@ Unit                Laid out  Routed  Synthesized  x of the RTL
 ==================  ========  ======  ===========  ============
 timing              whole     1 s     1 s          none
 I2C target          whole     0 s     0 s          don't-care
-register file       1 module  27 s    31 s         none
+register file       1 module  61 s    not run      none
 aligner             1 module  12 s    14 s         none
 calibration         whole     13 s    15 s         none
 selector            whole     14 s    5 s          none
@@ -465,17 +498,17 @@ best choice         whole     27 s    53 s         don't-care
 super trigger cell  whole     4 s     16 s         none
 repeater            whole     2 s     9 s          none
 packer              whole     26 s    58 s         don't-care
-allocator           whole     4 s     12 s         don't-care
-buffer              96 words  47 s    91 s         none
-output formatter    whole     2 s     7 s          none
+allocator           whole     8 s     not run      don't-care
+buffer              96 words  788 s   not run      none
+output formatter    whole     18 s    not run      don't-care
 ==================  ========  ======  ===========  ============
 
-The time of each unit is the time of its proof in the equivalence checker. Every proof ended with exit 0.
+The time of each unit is the time of its proof in the equivalence checker. Every proof ended with exit 0. The four units that changed for the buffer ECC were proved on a loaded machine, and their synthesized netlists were not proved again. The x of the formatter comes from the assertion code only (the framing checks and the flag that stops them after an uncorrectable word), which drives no register and no output.
 
 Formal proofs
 -------------
 
-The allocator, the shared buffer and the output formatter are proved together in the proof build (two modules, 16 words, 8 banks, 8 output lanes, packets of at most 6 words). The harness ``dv/formal/gdk_bufpath_formal.sv`` wires them as the top level does and adds a packer stand-in that requests, takes the response and writes the granted packets. The properties sit in the checker ``dv/formal/gdk_bufpath_check.sv``. Each is written once as the single expression that the proof reads and once as an implication for the simulator, and the checker runs in every buffer-path unit test and every top-level test of both builds. ``make formal`` runs the bounded tasks and the cover task of ``dv/formal/gdk_bufpath.sby`` in one SymbiYosys call, side by side, and ``make mutants-eqy`` beside them. A task named in ``FORMAL_TASKS`` that the file does not define fails the target.
+The allocator, the shared buffer and the output formatter are proved together in the proof build (two modules, 16 words, 8 banks, 8 output lanes, packets of at most 6 words). The harness ``dv/formal/gdk_bufpath_formal.sv`` wires them as the top level does and adds a packer stand-in that requests, takes the response and writes the granted packets. The properties sit in the checker ``dv/formal/gdk_bufpath_check.sv``. Each is written once as the single expression that the proof reads and once as an implication for the simulator, and the checker runs in every buffer-path unit test and every top-level test of both builds. ``make formal`` runs the bounded tasks, the cover task and the decoder task ``ecc`` of ``dv/formal/gdk_bufpath.sby`` in one SymbiYosys call, side by side, and ``make mutants-eqy`` beside them. A task named in ``FORMAL_TASKS`` that the file does not define fails the target.
 
 Everything else is a free input: the settings at reset and at every switch (invalid ones included), buffer resets, requests, kept counts, every packet word, the status-word inputs, and the choice of the watched word. The assumptions are these:
 
@@ -536,6 +569,10 @@ The tasks ending in ``_pdr`` try the same properties unbounded with ABC's proper
 The tasks ending in ``_deep`` run the bounded properties to 30 cycles from reset, several wraps of the 16-word buffer, with smtbmc and bitwuzla and a limit of 3600 seconds each. They use the same harness, property bits and settings as the bounded tasks of CI. None reached 30 cycles. Run four at a time for an hour at low priority on a machine loaded to 11 to 63 processes, they held to 14, 14, 17 and 22 cycles, and each later step took about twice the time of the one before (step 13 of ``order_deep`` alone took 582 CPU seconds). Before the deep runs, each engine was given 540 seconds on property 5 at depth 30: ``abc bmc3`` (also after ``dc2`` and after ``dc2; scorr``) and smtbmc with bitwuzla reached 11 cycles, smtbmc with yices and ``btormc`` 10, and smtbmc with boolector 9, and the time of a step doubled from step 9 on with every engine. The deep tasks are listed in ``dv/formal/known.txt`` and run in ``make formal-deep``, outside CI.
 
 Task ``safety`` and the PDR tasks run in ``make formal-pdr``, which CI does not run, because each of them runs to its limit of 600 seconds without closing. ``make formal`` runs the bounded tasks and the cover task. Their run times are given in `CI run time`_.
+
+The proof harness of the buffer path runs with the ECC in place. A stand-in for the injection register arms single flips of one copy of a tag or start bit (entry bits 39 to 47), which the voting must absorb, so every property above also holds with such upsets. The data bits are never flipped in the proofs, and the checker compares the stored data of the watched word directly.
+
+Task ``ecc`` proves the SECDED decoder for all 2^32 data words, with one immediate assertion per case: a clean word gives no event, each of the 39 single flips of the code bits is corrected to the original data, and each of the 741 pairs is flagged uncorrectable with the data as stored. Its harness has its own encoder written from the specification's column table and a free flip pattern. The harness holds no state, so a bounded check of depth 1 covers every input, and it passes in under a minute.
 
 The cover statements show that each antecedent is reached. Task ``cover`` runs them from reset to a depth of 24 cycles with any settings.
 

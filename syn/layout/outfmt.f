@@ -1,2 +1,3 @@
 rtl/gdk_pkg.sv
+rtl/gdk_ecc_dec.sv
 rtl/gdk_outfmt.sv

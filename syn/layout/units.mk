@@ -22,8 +22,8 @@ stc_CORE         = 900
 repeater_CORE    = 850
 packer_CORE      = 1500
 alloc_CORE       = 460
-buffer_CORE      = 1200
-outfmt_CORE      = 360
+buffer_CORE      = 1420
+outfmt_CORE      = 480
 
 # Chip pins
 timing_LATE_INPUTS     = fc_word* fc_strobe
