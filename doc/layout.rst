@@ -48,7 +48,7 @@ buffer ``rd_req``           5.5 ns       0.5 ns       formed by the formatter fr
 formatter output pins       7.0 ns       0 ns         registered, kept with ``rd_req`` in one group
 ==========================  ===========  ===========  ===================================================
 
-The read request is the one signal that crosses two units in one cycle. It is formed from the registered read response in the formatter and steers the pop in the buffer. We split that cycle as 2.5 ns for the response to arrive, 3 ns in the formatter and 7 ns in the buffer.
+Two signals cross two units in one cycle. The read request is formed from the registered read response in the formatter and steers the pop in the buffer. We split that cycle as 2.5 ns for the response to arrive, 3 ns in the formatter and 7 ns in the buffer. The buffer's report that the injected word is written (``inject_done``) clears the injection register in the same cycle, because the next write group may follow in the next cycle. The buffer has 5.5 ns for it and the register file 7 ns.
 
 The I2C pins are false paths, as in the top-level constraints. The reset pins of the flops are not timed until placement has buffered the reset net. From clock tree synthesis on, a hook of the layout config drops that exception, and ``rst_n`` is timed for recovery and removal like a registered input, because it is released by the reset synchronizer of the top level.
 

@@ -38,6 +38,14 @@ outfmt_LATE_OUTPUT_MAX = 7.0
 buffer_LATE_INPUTS     = rd_req*
 buffer_LATE_INPUT_MAX  = 5.5
 
+# The injection register clears in the cycle its word is written, so the buffer's report of the write
+# reaches the register file's load within the cycle. The buffer keeps 5.5 ns for it and the register file
+# the remaining 7 ns.
+buffer_LATE_OUTPUTS     = inject_done
+buffer_LATE_OUTPUT_MAX  = 7.0
+regfile_LATE_INPUTS     = inject_done
+regfile_LATE_INPUT_MAX  = 5.5
+
 # SETTINGS OF ONE UNIT
 unit_setting = $(if $(filter undefined,$(origin $(1)_$(2))),$(default_$(2)),$($(1)_$(2)))
 
