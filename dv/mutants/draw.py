@@ -156,6 +156,8 @@ def main():
     first, last = added[0].split("\t")[0], added[-1].split("\t")[0]
     with table.open("a") as output:
         scope = f", lines changed since {arguments.since}" if arguments.since else ""
+        if arguments.per_file != parser.get_default("per_file"):
+            scope += f", at most {arguments.per_file} rows a file"
         output.write(f"# draw {draw}: seed {arguments.seed}, {arguments.control} control and {arguments.data} data "
                      f"rows{scope}, {first} to {last}\n" + "\n".join(added) + "\n")
     print("\n".join(added))
