@@ -266,11 +266,11 @@ $(addprefix pnr-,$(LAYOUT_UNITS)): pnr-%: $(LAYOUT)/units.txt $(LAYOUT)/config.m
 	fi
 	@cp $(LAYOUT_OUT)/$*/synth/$(call unit_top,$*).v $(LAYOUT_OUT)/$*/synth.v
 	@echo "laying out $*, log in $(LAYOUT_OUT)/$*/flow.log"
-	@results=$(CURDIR)/$(LAYOUT_OUT)/$*/flow/results/ihp-sg13g2/$*/base; mkdir -p $$results; \
+	@results=$(abspath $(LAYOUT_OUT))/$*/flow/results/ihp-sg13g2/$*/base; mkdir -p $$results; \
 	cp $(LAYOUT_OUT)/$*/synth.v $$results/1_2_yosys.v; cp $(LAYOUT)/constraints.sdc $$results/1_2_yosys.sdc; \
 	status=0; timeout $(LAYOUT_TIMEOUT) $(MAKE) --no-print-directory -j1 -S -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(LAYOUT)/config.mk \
-	  WORK_HOME=$(CURDIR)/$(LAYOUT_OUT)/$*/flow UNIT=$* UNIT_TOP=$(call unit_top,$*) \
-	  UNIT_NETLIST=$(CURDIR)/$(LAYOUT_OUT)/$*/synth.v OPENROAD_EXE=$(LAYOUT_ROUTER) NUM_CORES=$(LAYOUT_THREADS) \
+	  WORK_HOME=$(abspath $(LAYOUT_OUT))/$*/flow UNIT=$* UNIT_TOP=$(call unit_top,$*) \
+	  UNIT_NETLIST=$(abspath $(LAYOUT_OUT))/$*/synth.v OPENROAD_EXE=$(LAYOUT_ROUTER) NUM_CORES=$(LAYOUT_THREADS) \
 	  -o $$results/1_2_yosys.v -o $$results/1_2_yosys.sdc finish > $(LAYOUT_OUT)/$*/flow.log 2>&1 || status=$$?; \
 	if [ $$status -ne 0 ] || [ ! -s $$results/6_final.v ]; then \
 	  tail -30 $(LAYOUT_OUT)/$*/flow.log; echo "pnr-$*: layout failed (exit $$status)"; exit 1; \
