@@ -111,6 +111,8 @@ class gdk_tb_ecc_tests;
     if (status[5]) gdk_tb_cover::hit("status_uncorrectable_set");
     $display("ECC counters: corrected %0d uncorrectable %0d status %02h, %0d injections, %0d lost packets",
              corrected, uncorrectable, status, board.injections, board.lost_packets);
+    $display("ECC status rows: %0d checked, uncorrectable flag left open in %0d",
+             board.status_rows_checked, board.status_bits_unknown);
   endtask
 
   // The model takes the clear from its commit cycle, and the read after it must follow.
@@ -212,6 +214,9 @@ class gdk_tb_ecc_tests;
     end
     tests.traffic(profile_arg(), 100);
     check_ecc_counters();
+    env.check(board.corrected_pops.size() == 11 && board.uncorrectable_pops.size() == 0, $sformatf(
+              "the model pops %0d corrected and %0d uncorrectable words for 11 single flips",
+              board.corrected_pops.size(), board.uncorrectable_pops.size()));
   endtask
 
   // Two count bits of a header under saturated traffic, the receiver re-frames at a status row.
@@ -258,6 +263,7 @@ class gdk_tb_ecc_tests;
       env.crossings(30);
     end
     env.check(board.last_word_hits > 0, "no injection hit the last word of a 21-word packet");
+    env.check(board.uncorrectable_pops.size() > 0, "no double error reached the output");
     tests.traffic(PROFILE_POISSON, 60);
     check_ecc_counters();
   endtask
@@ -267,6 +273,8 @@ class gdk_tb_ecc_tests;
     gdk_tb_config settings = tests.standard();
     gdk_tb_config staged;
     int unsigned acted;
+    int unsigned first;
+    int unsigned second;
     tests.counters_exact = 1'b0;
     board = env.scoreboard;
     env.chip_reset();
@@ -289,7 +297,8 @@ class gdk_tb_ecc_tests;
     env.apply_staged();
     env.crossings(60);
     acted = board.injections;
-    arm(gdk_tb_ecc::inject_value(0, $urandom_range(38, 32)));
+    length_safe_pair(first, second);
+    arm(gdk_tb_ecc::inject_value(0, first, second, 1'b1));
     env.crossings(60);
     check_inject_register("armed with every module disabled");
     env.check(board.injections == acted, "the model acts with no module enabled");
@@ -303,11 +312,14 @@ class gdk_tb_ecc_tests;
     check_ecc_counters();
   endtask
 
-  // A hit group discarded by a buffer reset, and an injection armed during the flush
+  // A hit group discarded by a buffer reset, an injection armed during the flush, and one armed
+  // before a group that the discard drops as it arrives
   task ecc_reset_armed();
     int unsigned acted;
     int unsigned reset_row;
     int unsigned switch_row;
+    int unsigned first;
+    int unsigned second;
     tests.counters_exact = 1'b0;
     bring_up(lane_settings());
     calibrate();
@@ -329,11 +341,12 @@ class gdk_tb_ecc_tests;
     reset_row = env.stimulus.crossing + commit_delay / 2 + 20;
     while (reset_row % 8 != 1) reset_row++;
     env.stimulus.send(4'h4, reset_row - env.stimulus.crossing);
-    timed_arm(gdk_tb_ecc::inject_value(0, $urandom_range(31, 0)),
+    length_safe_pair(first, second);
+    timed_arm(gdk_tb_ecc::inject_value(0, first, second, 1'b1),
               env.stimulus.cycle_of(reset_row + 2) + 1);
     wait_injection(acted, 100);
     switch_row = env.scoreboard.last_switch;
-    if (board.act_rows.size() > 0 && board.act_rows[$] >= switch_row + 3 && switch_row > reset_row) begin
+    if (board.act_rows.size() > 0 && board.act_rows[$] == switch_row + 3 && switch_row > reset_row) begin
       gdk_tb_cover::hit("inject_armed_during_flush");
     end else begin
       env.check(1'b0, $sformatf(
@@ -343,6 +356,67 @@ class gdk_tb_ecc_tests;
     env.crossings(20);
     check_inject_register("after the switch");
     tests.traffic(PROFILE_POISSON, 100);
+    check_ecc_counters();
+
+    if (env.chip.enable[2] && env.chip.out_lanes == 12 && !env.chip.config_error()) dropped_group();
+  endtask
+
+  // Module 2 writes its group of row B + 1 in the out_strobe cycle of row B. With no packet left
+  // to finish, the discard starts in that cycle, so the group is not written, keeps the write
+  // address and takes no injection. Quiet packets have no word 5, so the injection waits for the
+  // long packet aimed at after the switch. Double flips forced after it then show a wrong address
+  // as an uncorrectable word in another packet.
+  task dropped_group();
+    int unsigned latency = env.chip.ref_latency;
+    int unsigned acted;
+    int unsigned reset_row;
+    int unsigned target_row;
+    int unsigned flipped = 0;
+    gdk_tb_slot dropped = null;
+    tests.traffic(PROFILE_QUIET, 40);
+    acted = board.injections;
+    arm(gdk_tb_ecc::inject_value(5, $urandom_range(31, 0), $urandom_range(38, 32), 1'b1));
+
+    // Reset row B, switch row B + 7, target S + 11
+    reset_row = env.stimulus.crossing + 24;
+    while (reset_row % 8 != 1) reset_row++;
+    target_row = reset_row + 18;
+    env.generator.saturate_at[reset_row + 1 - 6 - latency] = 3'b100;
+    env.generator.saturate_at[target_row - 6 - latency] = 3'b100;
+    env.stimulus.send(4'h4, reset_row - env.stimulus.crossing);
+    while (env.stimulus.crossing <= reset_row) env.crossings(1);
+    foreach (board.model.groups[i]) begin
+      if (board.model.groups[i].row == reset_row + 1 && board.model.groups[i].delay == 10)
+        dropped = board.model.groups[i].slot[0];
+    end
+    wait_injection(acted, 60);
+    env.check(dropped != null && dropped.length == 21 && dropped.discarded && !dropped.written,
+              $sformatf("the model did not drop the group of module 2 in row %0d as it arrived",
+                        reset_row + 1));
+    env.check(env.scoreboard.last_switch == reset_row + 7, $sformatf(
+              "switch row %0d after reset row %0d with nothing to finish",
+              env.scoreboard.last_switch, reset_row));
+    env.check(board.act_rows.size() > 0 && board.act_rows[$] == target_row, $sformatf(
+              "the injection armed before the dropped group acted on row %0d, not row %0d",
+              (board.act_rows.size() > 0) ? board.act_rows[$] : 0, target_row));
+
+    // Two code bits of one word, at the address the model keeps
+    tests.traffic(PROFILE_SATURATED, 40);
+    for (int round = 0; round < 20 && flipped < 2; round++) begin
+      int unsigned w;
+      gdk_tb_slot slot = board.flip_target(8, w);
+      if (slot != null) begin
+        int unsigned first;
+        int unsigned second;
+        length_safe_pair(first, second);
+        env.flip_entry(slot, w, first);
+        env.flip_entry(slot, w, second);
+        flipped++;
+      end
+      env.crossings(7);
+    end
+    env.check(flipped == 2, $sformatf("only %0d buffered words could be flipped", flipped));
+    tests.traffic(PROFILE_POISSON, 60);
     check_ecc_counters();
   endtask
 
@@ -355,8 +429,14 @@ class gdk_tb_ecc_tests;
     for (int round = 0; round < 6; round++) begin
       int unsigned acted = board.injections;
       env.cycles($urandom_range(3, 0));
-      arm(gdk_tb_ecc::inject_value(round % 2, field_bit(round), $urandom_range(38, 0),
-                                   round >= 4));
+      if (round >= 4) begin
+        int unsigned first;
+        int unsigned second;
+        length_safe_pair(first, second);
+        arm(gdk_tb_ecc::inject_value(round % 2, first, second, 1'b1));
+      end else begin
+        arm(gdk_tb_ecc::inject_value(round % 2, field_bit(round)));
+      end
       wait_injection(acted, 200);
       env.check(board.injected_slots[$].module_index != 0, "module 0 disabled, yet the group holds it");
       env.crossings(20);
