@@ -82,14 +82,14 @@ Path              Content
 Results
 -------
 
-Every unit passes at both corners with every net routed and no router DRC violation. The register file, the allocator, the buffer and the formatter were laid out again for the buffer ECC (``make pnr-regfile pnr-alloc pnr-buffer pnr-outfmt``), and the buffer and the formatter once more after their last change. The other units have not changed since the last full ``make -j4 pnr``, which took 21 minutes with four units laid out at a time. The cells are those after layout, with the port and hold buffers and without fill. Slacks are in ns, from the parasitics extracted from the routed layout.
+Every unit passes at both corners with every net routed and no router DRC violation. The register file, the allocator, the buffer and the formatter were laid out again for the buffer ECC (``make pnr-regfile pnr-alloc pnr-buffer pnr-outfmt``), and the buffer and the register file once more with the split budget of ``inject_done``. The buffer's worst setup path is now that report (0.915 ns at the slow corner), and the formatter's is the read-request loop (0.565 ns). The other units have not changed since the last full ``make -j4 pnr``, which took 21 minutes with four units laid out at a time. The cells are those after layout, with the port and hold buffers and without fill. Slacks are in ns, from the parasitics extracted from the routed layout.
 
 ===========  ========  ======  ========  =======  ==========  =========  ==========  =========  ========  ===
 Unit         Size      Cells   Area um2  Die mm2  Setup slow  Hold slow  Setup fast  Hold fast  Unrouted  DRC
 ===========  ========  ======  ========  =======  ==========  =========  ==========  =========  ========  ===
 timing       whole     390     6044      0.020    4.503       0.354      8.129       0.201      0         0
 i2c_target   whole     508     8428      0.020    7.815       0.535      8.965       0.197      0         0
-regfile      1 module  49588   743499    3.028    4.539       0.296      7.623       0.186      0         0
+regfile      1 module  49675   756841    3.028    4.160       0.270      6.630       0.181      0         0
 aligner      1 module  57981   826668    1.796    6.457       0.265      7.815       0.171      0         0
 calib        whole     52831   722164    2.220    3.680       0.296      7.154       0.159      0         0
 select       whole     34236   465310    3.386    3.495       0.332      7.310       0.180      0         0
@@ -98,7 +98,7 @@ stc          whole     20341   258427    0.884    4.723       0.284      7.640  
 repeater     whole     21513   364896    0.792    8.134       0.305      9.112       0.197      0         0
 packer       whole     37818   555557    2.372    2.944       0.220      6.970       0.178      0         0
 alloc        whole     8062    88008     0.250    3.204       0.302      7.047       0.178      0         0
-buffer       96 words  83030   1020590   2.132    3.214       0.287      5.420       0.190      0         0
+buffer       96 words  83594   1022190   2.132    0.915       0.402      1.992       0.194      0         0
 outfmt       whole     6916    86022     0.270    0.565       0.252      1.843       0.192      0         0
 ===========  ========  ======  ========  =======  ==========  =========  ==========  =========  ========  ===
 

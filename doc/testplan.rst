@@ -464,33 +464,36 @@ Check                    Fault in the copy                                      
 Results
 ~~~~~~~
 
-Each figure below was taken with the make target named in it, on the shared machine with other jobs running, so the run times are rough. The register file, the allocator, the buffer and the formatter were laid out again for the buffer ECC and their routed netlists proved again. The other units' figures come from the last layout run of every unit, and their RTL has not changed since. The netlist tests ran on the netlists of ``make synth`` and ``make synth-minimal`` of the current RTL.
+Each figure below was taken with the make target named in it, on the shared machine with other jobs running, so the run times are rough. The register file, the allocator, the buffer and the formatter were laid out again for the buffer ECC and their routed netlists proved again. The other units' figures come from the last layout run of every unit, and their RTL has not changed since. The buffer and the register file were laid out once more with the split budget of the injection report. The netlist tests ran on the netlists of ``make synth`` and ``make synth-minimal`` of the current RTL.
 
-=========================  ======================================================  ==========
+=========================  ======================================================  ==============
 Target                     Result                                                  Run time
-=========================  ======================================================  ==========
-``tmr-check``              5197 of 5197 bits held by three distinct flops          34 s
-``tmr-check-routed``       1933 of 1933 bits held by three distinct flops          11 s
-``tmr-gate``               passed, 199 checks over 24 upsets                       24 s
-``tmr-gate-routed``        passed, 199 checks over 24 upsets                       2 s
-``gate-top``               passed, 42,281 checks                                   58 s
-``gate-modes``             passed, 98,864 checks                                   1 min 16 s
-``gate-reset``             passed, 314,031 checks                                  3 min 50 s
-``gate-xstart``            passed, 171 checks                                      9 s
-``gate-compare``           7,432 rows and 22,180 decisions identical               3 min 57 s
-``gate-top-minimal``       passed, 42,281 checks                                   41 s
-``gate-modes-minimal``     passed, 92,487 checks                                   36 s
-``gate-xstart-minimal``    passed, 171 checks                                      6 s
-``pnr-equivalence``        13 of 13 routed units equivalent                        3 min
-``pnr-equivalence-synth``  13 of 13 synthesized units equivalent                   5 min
-=========================  ======================================================  ==========
+=========================  ======================================================  ==============
+``tmr-check``              5217 of 5217 bits held by three distinct flops          1 min 50 s
+``tmr-gate``               passed, 199 checks over 24 upsets                       (in the above)
+``tmr-check-routed``       1953 of 1953 bits held by three distinct flops          35 s
+``tmr-gate-routed``        passed, 199 checks over 24 upsets                       (in the above)
+``gate-top``               passed, 58,251 checks                                   2 min
+``gate-modes``             passed, 115,792 checks                                  8 min 41 s
+``gate-reset``             passed, 338,534 checks                                  7 min 32 s
+``gate-ecc``               passed, 81,918 checks                                   6 min 47 s
+``gate-xstart``            passed, 171 checks                                      24 s
+``gate-compare``           9,403 rows and 28,093 decisions identical               1 min 35 s
+``gate-top-minimal``       passed, 58,251 checks                                   2 min 28 s
+``gate-modes-minimal``     passed, 109,305 checks                                  1 min 31 s
+``gate-xstart-minimal``    passed, 171 checks                                      24 s
+``pnr-equivalence``        13 of 13 routed units equivalent, the four changed      3 min 42 s
+                           units proved again on their new layouts                 and 2 min 20 s
+``pnr-equivalence-synth``  13 of 13 synthesized units equivalent at the last       5 min
+                           full run, not run again for the four changed units
+=========================  ======================================================  ==============
 
 ==================  ========  ======  ===========  ============
 Unit                Laid out  Routed  Synthesized  x of the RTL
 ==================  ========  ======  ===========  ============
 timing              whole     1 s     1 s          none
 I2C target          whole     0 s     0 s          don't-care
-register file       1 module  61 s    not run      none
+register file       1 module  44 s    not run      none
 aligner             1 module  12 s    14 s         none
 calibration         whole     13 s    15 s         none
 selector            whole     14 s    5 s          none
@@ -498,12 +501,12 @@ best choice         whole     27 s    53 s         don't-care
 super trigger cell  whole     4 s     16 s         none
 repeater            whole     2 s     9 s          none
 packer              whole     26 s    58 s         don't-care
-allocator           whole     8 s     not run      don't-care
-buffer              96 words  788 s   not run      none
-output formatter    whole     18 s    not run      don't-care
+allocator           whole     12 s    not run      don't-care
+buffer              96 words  96 s    not run      none
+output formatter    whole     5 s     not run      don't-care
 ==================  ========  ======  ===========  ============
 
-The time of each unit is the time of its proof in the equivalence checker. Every proof ended with exit 0. The four units that changed for the buffer ECC were proved on a loaded machine, and their synthesized netlists were not proved again. The x of the formatter comes from the assertion code only (the framing checks and the flag that stops them after an uncorrectable word), which drives no register and no output.
+The time of each unit is the time of its proof in the equivalence checker. Every proof ended with exit 0. The four units that changed for the buffer ECC were proved on a loaded machine, and their synthesized netlists were not proved again. The x of the formatter comes from the assertion code only (the check of the decoder's inputs, which synthesis reads as unknown), which drives no register and no output.
 
 Formal proofs
 -------------
