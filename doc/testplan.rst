@@ -676,16 +676,21 @@ A unit joins ``dv/mutants/ci.txt`` in the landing where its own tests first pass
 Results
 ~~~~~~~
 
-Every unit and top-level test passed in the landing of the draw, so every unit is in ``dv/mutants/ci.txt`` and ``make mutants`` runs all 30 rows. It takes about 12 seconds on 8 idle cores.
+Every unit and top-level test passed in the landing of each draw, so every unit is in ``dv/mutants/ci.txt`` and ``make mutants`` runs all 36 rows. It took 94 seconds with three jobs on a loaded machine.
 
-The buffer write rework removed the lines of M24 and M26, so they left the table, and a second draw with the seed ``gandaki-2`` added the data rows M31 and M32. M25 and M27 follow their lines, which moved.
+The buffer write rework removed the lines of M24 and M26, so they left the table, and a second draw with the seed ``gandaki-2`` added the data rows M31 and M32. M25 and M27 follow their lines, which moved. The buffer ECC moved the lines of several rows, which follow them, and a fourth draw with the seed ``gandaki-4`` took three control and three data rows (M34 to M39) from the lines changed since the release (``draw.py --since``). The files with changed lines already held two rows each, so that draw allows three rows a file, the smallest limit that fills it, and its line in the table says so.
 
 =========  =====  ==========================================================================
 Result     Rows   Rows and notes
 =========  =====  ==========================================================================
-killed     24     M09 was first given ``top/tb_top_26_dr8``, where the register file already
+killed     30     M09 was first given ``top/tb_top_26_dr8``, where the register file already
                   holds the reference latency until a link reset, so it survived. It now
                   names ``gdk_aligner/tb_gdk_aligner_6_linkreset``, which kills it.
+                  M34, M35, M36 and M39 survived the unit benches that the draw gave
+                  them, which never arm the injection or count an uncorrectable word.
+                  They now name ``gdk_bufpath/tb_gdk_bufpath_1_ecc``,
+                  ``gdk_bufpath/tb_gdk_bufpath_1_ecc_resets`` and
+                  ``gdk_regfile/tb_gdk_regfile_11_ecc``, which kill them.
 waived     6      M04, M18, M21 and M25 are proved equivalent by ``make mutants-eqy``.
                   M14 and M23 flip a reset value that no later cycle reads, each with its
                   reason in the table.
