@@ -243,10 +243,49 @@ class gdk_tb_ecc_tests;
     end
     env.check(corrupted > 0 && board.lost_packets > 0, $sformatf(
               "no injection corrupted a count, %0d packets lost", board.lost_packets));
+    aimed_header();
     env.check(board.resyncs > 0, "no re-framing at a status row");
     tests.traffic(PROFILE_SATURATED, 100);
     check_ecc_counters();
     clear_status_bit();
+  endtask
+
+  // A count hit at random ends in a status row about once in eight, so the rounds above re-frame
+  // only by chance. Here one full crossing goes into the drained buffer, and module 1 of it gets
+  // two count bits flipped. Its 21 words then end in the status row that starts module 2, and the
+  // longer count keeps the receiver past that start. Index 21 acts only on a group of 42 words,
+  // which no quiet crossing writes. Each further attempt moves the crossing by one row.
+  task aimed_header();
+    int unsigned resyncs = board.resyncs;
+    int unsigned row_offset = env.chip.ref_latency + 6;
+    if (board.injected_slots.size() > 0) begin
+      row_offset = board.injected_slots[$].row - board.injected_slots[$].number;
+    end
+    for (int attempt = 0; attempt < 8 && board.resyncs == resyncs; attempt++) begin
+      int unsigned acted = board.injections;
+      int unsigned first = $urandom_range(CountLow + 3, CountLow);
+      int unsigned second = $urandom_range(CountLow + 3, CountLow);
+      int unsigned number;
+      gdk_tb_slot slot;
+      while (second == first) second = $urandom_range(CountLow + 3, CountLow);
+      tests.traffic(PROFILE_QUIET, 60);
+      arm(gdk_tb_ecc::inject_value(21, first, second, 1'b1));
+
+      number = env.stimulus.crossing + 8;
+      while ((number + row_offset) % 8 != (5 + attempt) % 8) number++;
+      env.generator.saturate_at[number] = 3'b111;
+      wait_injection(acted, 200);
+      if (board.injected_slots.size() == 0) continue;
+      slot = board.injected_slots[$];
+      env.check(slot.number == number && slot.module_index == 1 && board.corrupts_framing(slot),
+                $sformatf("aimed injection hit module %0d of crossing %0d, aimed at module 1 of %0d",
+                          slot.module_index, slot.number, number));
+      env.crossings(40);
+      env.check(board.misframed == null, "the receiver has not regained the framing 40 crossings on");
+      $display("aimed count in crossing %0d, row %0d: %0d re-framings", number, slot.row,
+               board.resyncs - resyncs);
+    end
+    env.check(board.resyncs > resyncs, "no re-framing after a count aimed at a status row");
   endtask
 
   // Two flipped bits in a field word and in the last word of a 21-word packet leave as stored.
