@@ -243,7 +243,9 @@ Test                   What it covers                                           
                        and at 1 lane, corrected or outvoted and counted once
 ``ecc_header``         Two flipped count bits of a first word under saturated 12-lane traffic.     DR-26
                        The word leaves as stored, the collector re-frames at the next status
-                       row with a start, and every later packet is compared
+                       row with a start, and every later packet is compared. After the random
+                       rounds one corruption is aimed so that the longer count ends in a
+                       status row where another packet starts, which forces a re-framing
 ``ecc_field``          Double errors in a field word and in the last word of a 21-word packet      DR-29
 ``ecc_armed_idle``     Injection armed before traffic and while no module is enabled               DR-29
 ``ecc_reset_armed``    A hit group discarded by a buffer reset, and an injection armed during      DR-29
@@ -715,7 +717,7 @@ The target fails on any of these:
 Exclusions
 ~~~~~~~~~~
 
-Every exclusion is a line of ``dv/coverage/exclusions.txt``: an RTL file, a line range, a word of the first line of that range and the reason. The report script drops the line and branch records in the range before it counts and lists every exclusion with the points it took. It fails when the first line no longer holds the word or the range takes no point, so an exclusion whose lines have moved is found. The ranges follow their text when the RTL moves, as the rows of the mutation table do. An exclusion never covers logic that a shipped build contains and no test reaches, which gets a test instead. Generate branches that a build does not elaborate carry no points in it, so they need no exclusion. The testbench is not instrumented at all (``dv/coverage/verilator.vlt``).
+Every exclusion is a line of ``dv/coverage/exclusions.txt``: an RTL file, a line range, a word of the first line of that range and the reason. The report script drops the line and branch records in the range before it counts and lists every exclusion with the points it took. It fails when the first line no longer holds the word or the range takes no point, so an exclusion whose lines have moved is found. The ranges follow their text when the RTL moves, as the rows of the mutation table do. An exclusion never covers logic that a shipped build contains and no test reaches, which gets a test instead. Generate branches that a build does not elaborate carry no points in it, so they need no exclusion. Verilator places no point in the package, so the functions of ``rtl/gdk_pkg.sv`` (the SECDED encoder, the votes and the injection mask among them) are measured only through the lines that call them, the cover points and, for the code, the decoder proof. The testbench is not instrumented at all (``dv/coverage/verilator.vlt``).
 
 The exclusions are of four kinds:
 
