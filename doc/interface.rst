@@ -330,7 +330,7 @@ Bits     Field           Description
 4:0      index           row number / 8, modulo 32
 =======  ==============  ==============================================================
 
-A receiver finds status rows by their position, checks the sync pattern and skips their lane 0. It frames the packets by the count of each first word and skips idle words, which only appear where a first word could. The start lane lets it check that framing and regain it after a double error has corrupted a count (see `Buffer ECC`_). At every status row whose start lane ``s`` is not 0, the first packet start of the row is at lane ``s``. A receiver whose framing puts the first start of that row at another lane, or puts none in it, drops the packet it is assembling and frames on from lane ``s`` as a packet start. The words between the corrupted count and that lane are lost to the receiver, and every packet from lane ``s`` on is framed correctly again.
+A receiver finds status rows by their position, checks the sync pattern and skips their lane 0. It frames the packets by the count of each first word and skips idle words, which only appear where a first word could. The start lane lets it check that framing and regain it after a double error has corrupted a count (see `Buffer ECC`_). At every status row whose start lane ``s`` is not 0, the first packet start of the row is at lane ``s``. A receiver whose framing puts the first start of that row at another lane, or puts none in it, drops the packet it is assembling and frames on from lane ``s`` as a packet start. The words between the corrupted count and that lane are lost to the receiver, and every packet from lane ``s`` on is framed correctly again. At one lane a status row carries no data word, so its start lane is always 0 and it gives no point to re-frame. At two lanes only lane 1 can hold a start.
 
 Buffer reset
 ~~~~~~~~~~~~
@@ -378,7 +378,7 @@ any other value                as stored                            uncorrectabl
 
 So every single flipped data or check bit is corrected, and every two flipped code bits are detected as uncorrectable. The module tag and the start bit are the majority of their copies, bit by bit. Every use of them takes the voted value: the words drained per module, the framing of the output, the end of a packet finished at a buffer reset and the count of discarded packets. An entry whose copies are not all equal is outvoted, and the event is counted as corrected. Two flipped copies of one bit, or three or more flipped code bits, are outside what the code corrects, and their outcome is not specified.
 
-A word is popped when a row carries it, the words of a packet finished at a buffer reset included. Each popped word is counted once. A word with an uncorrectable syndrome adds 1 to ``EccUncorrectable`` and sets ``Status`` bit 5. Any other word with a corrected syndrome or disagreeing copies adds 1 to ``EccCorrected``. A read in any cycle after the ``out_strobe`` of the row that carried a word includes that word. Words that a buffer reset discards are never popped and never counted. The data flops of the buffer have no reset, and only popped words are decoded.
+A word is popped when a row carries it, the words of a packet finished at a buffer reset included. Each popped word is counted once. A word with an uncorrectable syndrome adds 1 to ``EccUncorrectable`` and sets ``Status`` bit 5. Any other word with a corrected syndrome or disagreeing copies adds 1 to ``EccCorrected``. The counters and ``Status`` bit 5 change at the end of the cycle of the ``out_strobe`` of the row that carried the word, so a read in any later cycle includes that word and a read in that cycle or before it does not. Words that a buffer reset discards are never popped and never counted. The data flops of the buffer have no reset, and only popped words are decoded.
 
 Injection
 ~~~~~~~~~
