@@ -1002,14 +1002,13 @@ gdk_fmt_status_t forced_status;
 task automatic force_ecc_event(logic [3:0] corrected, logic [3:0] uncorrectable);
   @(posedge clk);
   #1;
-  forced_status = dut.fmt_status;
-  forced_status.corrected = corrected;
-  forced_status.uncorrectable = uncorrectable;
   ecc_events = 1'b1;
-  force dut.fmt_status = forced_status;
+  force dut.u_regfile.u_status.fmt_corrected = corrected;
+  force dut.u_regfile.u_status.fmt_uncorrectable = uncorrectable;
   @(posedge clk);
   #1;
-  release dut.fmt_status;
+  release dut.u_regfile.u_status.fmt_corrected;
+  release dut.u_regfile.u_status.fmt_uncorrectable;
 endtask
 
 task automatic test_ecc_status();
