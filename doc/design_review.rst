@@ -156,7 +156,7 @@ The plan of the buffer ECC was reviewed on its own before design work, with the 
    * - DR-26
      - A double error in a header's count at 12 saturated lanes misframes the receiver, and with no idle word on the lanes it never regains its framing.
      - serious
-     - The status word gives the lane of the first packet start in its row, and the row index shrinks to 5 bits to make room. A receiver that misses that start re-frames there (Gandaki-CONC interface, Output rows).
+     - The status word gives the lane of the first packet start in its row, and the row index shrinks to 5 bits to make room. A receiver that misses that start re-frames there (Gandaki-CONC interface, Output rows). At one lane a status row holds no data word, so this gives no re-framing point there, which is listed as a known issue.
      - ``top/ecc_header`` (double errors in header counts under saturated 12-lane traffic, the collector re-frames at the next status row with a start and checks every later packet against the model), ``gdk_bufpath/ecc``.
    * - DR-27
      - An injection that flips two copies of one voted tag bit credits a word of module 0 to module 2, so the occupancy leaks or the total passes the depth and every packet is dropped.
@@ -172,7 +172,7 @@ The plan of the buffer ECC was reviewed on its own before design work, with the 
      - An injection armed when the next write group is discarded, when module 0 is disabled, or in the cycle of its own clear had no defined outcome, and only header words could be hit.
      - minor
      - The injection acts on the first write group written after its commit that has a word at the chosen index, after the late select, and a software write wins over the clear.
-     - ``top/ecc_armed_idle``, ``top/ecc_reset_armed``, ``top/ecc_disabled``, ``top/ecc_same_cycle``, ``top/ecc_field`` (a field word and the last word of a 21-word packet), ``regs/ecc_inject``, ``gdk_regfile/ecc``.
+     - ``top/ecc_armed_idle``, ``top/ecc_reset_armed`` (a hit group discarded by a buffer reset, an injection armed during the flush, and one armed before a group that the discard drops as it arrives), ``top/ecc_disabled``, ``top/ecc_same_cycle``, ``top/ecc_field`` (a field word and the last word of a 21-word packet), ``regs/ecc_inject``, ``gdk_regfile/ecc``.
    * - DR-30
      - A flush that finishes by the count of an uncorrected header reads count 36 for a 3-word packet and never ends. A word at 1 lane sits in the read window for many samples and could be counted many times.
      - minor
@@ -182,4 +182,4 @@ The plan of the buffer ECC was reviewed on its own before design work, with the 
      - The finish by voted start bits cannot tell whether the finished packet ends at the last word of a read window that fills every lane, because the next word lies outside the response. Waiting a row moves the switch row by eight rows with no error, and falling back on the count lets a corrupted count cut the finish short.
      - minor
      - The buffer reads the start copies of the word after the window through a second read port of each bank and reports its voted start bit, or a start where no word follows.
-     - ``gdk_bufpath/finish_window`` (nothing, a packet, or a packet written late behind the finished packet, with the entry after the window holding a word of the previous lap whose start bit is clear) and mutation row M34.
+     - ``gdk_bufpath/finish_window`` (nothing, a packet, or a packet written late behind the finished packet, with the entry after the window holding a word of the previous lap whose start bit is clear).
