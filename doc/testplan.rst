@@ -248,8 +248,9 @@ Test                   What it covers                                           
                        status row where another packet starts, which forces a re-framing
 ``ecc_field``          Double errors in a field word and in the last word of a 21-word packet      DR-29
 ``ecc_armed_idle``     Injection armed before traffic and while no module is enabled               DR-29
-``ecc_reset_armed``    A hit group discarded by a buffer reset, and an injection armed during      DR-29
-                       the flush, which hits the first group after the switch
+``ecc_reset_armed``    A hit group discarded by a buffer reset, an injection armed during the      DR-29
+                       flush, which hits the first group after the switch, and one armed before
+                       the group of module 2 that the discard drops as it arrives
 ``ecc_disabled``       Module 0 disabled, so the packet of module 1 starts its group at word 0     DR-29
 ``ecc_same_cycle``     A write of ``EccInject`` committed in the cycle the injection acts wins     DR-29
 ``ecc_reset_count``    Buffer reset while the finishing packet has a corrupted count, at 12 and    DR-30
