@@ -1,9 +1,9 @@
 [tasks]
 safety proof
-safety_bounded bounded middle
-nodrop bounded long
-order bounded short
-progress bounded middle
+safety_bounded bounded middle bitlevel
+nodrop bounded long bitlevel
+order bounded short wordlevel
+progress bounded middle bitlevel
 cover
 safety_pdr pdr
 safety_pdr_plain pdr
@@ -14,7 +14,7 @@ safety_deep deep
 nodrop_deep deep
 order_deep deep
 progress_deep deep
-ecc
+ecc wordlevel
 
 [options]
 proof: mode prove
@@ -38,12 +38,14 @@ ecc: depth 1
 ecc: timeout 300
 
 [engines]
+# Tasks order and ecc run on bitwuzla, because bmc3 and yices take several times as long on the
+# exclusive-or trees of the decoders on their data path.
 proof: smtbmc yices
-bounded: abc bmc3
+bitlevel: abc bmc3
+wordlevel: smtbmc bitwuzla
 cover: smtbmc yices
 pdr: abc pdr
 deep: smtbmc bitwuzla
-ecc: smtbmc yices
 
 [script]
 safety: read_slang -D FORMAL -G PROVE=7'b0001111 --top gdk_bufpath_formal gdk_pkg.sv gdk_buffer_bank.sv gdk_buffer.sv gdk_alloc.sv gdk_ecc_dec.sv gdk_outfmt.sv gdk_bufpath_wrap.sv gdk_bufpath_check.sv gdk_bufpath_formal.sv
