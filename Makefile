@@ -129,7 +129,7 @@ formal-deep:
 	$(MAKE) --no-print-directory formal-proofs FORMAL_TASKS="$$(echo $$tasks)" FORMAL_OUT=$(OUT)/formal-deep
 
 formal-check-tools:
-	@for command in sby yosys yosys-abc yosys-smtbmc yices-smt2 eqy; do \
+	@for command in sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla eqy; do \
 	  command -v $$command > /dev/null || { echo "$$command is not installed" >&2; exit 1; }; \
 	done
 
