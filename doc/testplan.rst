@@ -553,7 +553,7 @@ Property                                           Task                  Result 
 1 to 4, unbounded                                  ``safety``            undecided, known    smtbmc
 1 to 4, unbounded                                  ``safety_pdr``        not closed, 600 s   pdr
 1 to 4, unbounded, without the invariants          ``safety_pdr_plain``  not closed, 600 s   pdr
-5. Order and integrity of the watched word         ``order``             bounded, 11 cycles  bmc3
+5. Order and integrity of the watched word         ``order``             bounded, 11 cycles  bitwuzla
 6. Progress: a written word leaves by the          ``progress``          bounded, 12 cycles  bmc3
    ``K``-th row counted from its visibility row
 7. No drop under a valid configuration             ``nodrop``            bounded, 14 cycles  bmc3
@@ -566,7 +566,7 @@ Property                                           Task                  Result 
 7, unbounded                                       ``nodrop_pdr``        not closed, 600 s   pdr
 =================================================  ====================  ==================  ========
 
-A bounded result holds for every trace of that many cycles from reset, with the phase, settings and traffic free, so it covers a few crossings. The cover task shows that the decided words reach ``T`` within that depth. The bounded tasks are ``safety_bounded``, ``order``, ``progress`` and ``nodrop``, run by ABC's ``bmc3``. The depths are those that finish within a few minutes each on a loaded machine. Order at 11 cycles sees the first words leave but no status row after reset other than row 0.
+A bounded result holds for every trace of that many cycles from reset, with the phase, settings and traffic free, so it covers a few crossings. The cover task shows that the decided words reach ``T`` within that depth. The bounded tasks are ``safety_bounded``, ``order``, ``progress`` and ``nodrop``. ``order`` runs on smtbmc with bitwuzla and the other three on ABC's ``bmc3``. With the decoders on the watched word's data path ``bmc3`` took 416 s on ``order`` on a lightly loaded machine (65 s before the ECC) and ran past its limit of 1200 s under load, where bitwuzla took 232 s. ``safety_bounded`` stays on ``bmc3``, which is faster for it. The depths are those that finish within a few minutes each on a loaded machine. Order at 11 cycles sees the first words leave but no status row after reset other than row 0.
 
 Task ``safety`` tries to prove properties 1 to 4 unbounded by k-induction at depth 3 (smtbmc with yices). The harness adds strengthening invariants for it: the request pipeline and the packer, the active limits against the settings, the formatter rows against the checker's own row count, the buffer pointers and stored count, the module tags and the packet chain of the buffered words from the head (every start followed by exactly its length), the registered read response against the words at the head, the pool use ``U <= max(0, P)``, the words in flight within ``T`` and within ``R[m] + C[m]``, and nothing held by a disabled module. The base case passes. The induction step had not finished after 25 minutes with yices or 20 minutes with boolector, so the task is listed in ``dv/formal/known.txt`` and reported as known. No counterexample was found by any task. The no-drop property also needs the history of the headroom argument (the words that still count after a module's last full packet), which no invariant captures yet, so its induction was not tried beyond a first step that failed on a state no trace reaches.
 
@@ -578,7 +578,7 @@ Task ``safety`` and the PDR tasks run in ``make formal-pdr``, which CI does not 
 
 The proof harness of the buffer path runs with the ECC in place. A stand-in for the injection register arms single flips of one copy of a tag or start bit (entry bits 39 to 47), which the voting must absorb, so every property above also holds with such upsets. The data bits are never flipped in the proofs, and the checker compares the stored data of the watched word directly.
 
-Task ``ecc`` proves the SECDED decoder for all 2^32 data words, with one immediate assertion per case: a clean word gives no event, each of the 39 single flips of the code bits is corrected to the original data, and each of the 741 pairs is flagged uncorrectable with the data as stored. Its harness has its own encoder written from the specification's column table and a free flip pattern. The harness holds no state, so a bounded check of depth 1 covers every input, and it passes in under a minute.
+Task ``ecc`` proves the SECDED decoder for all 2^32 data words, with one immediate assertion per case: a clean word gives no event, each of the 39 single flips of the code bits is corrected to the original data, and each of the 741 pairs is flagged uncorrectable with the data as stored. Its harness has its own encoder written from the specification's column table and a free flip pattern. The harness holds no state, so a bounded check of depth 1 covers every input. It runs on smtbmc with bitwuzla and took 7 s on a lightly loaded machine. A decoder copy with any of four planted one-line faults (no correction, a wrong check-bit rule, one data bit never corrected, a pair missed) fails it.
 
 The cover statements show that each antecedent is reached. Task ``cover`` runs them from reset to a depth of 24 cycles with any settings.
 
