@@ -802,6 +802,6 @@ Known gaps
 - The coverage runs draw their random numbers in Verilator, so from the same seeds they take other stimulus than the runs of ``make test``, and no coverage is counted on the simulator's runs.
 - Every formal property is proved only to a bound of 11 to 14 cycles from reset in CI, and to 14 to 22 cycles by ``make formal-deep``, short of its 30. Neither the k-induction of properties 1 to 4 nor PDR on any property has closed within its time limit (see `Formal proofs`_).
 - The register file, the aligner and the buffer are laid out at reduced sizes (see Gandaki-CONC layout), so their routed netlists are proved and tested at those sizes only. The routed chip is proved only unit by unit, and no make target proves the synthesized chip as a whole.
-- The top-level netlist tests are six runs of five tests, ``profiles`` on both builds, ``mode_each``, ``reset_chip`` and ``mode_buffer_reset`` on the default build and ``mode_minimal`` on the minimal build. They run without timing (``-nospecify``) and without forced upsets, and the only resets under traffic among them are the chip reset and the buffer resets of ``gate-compare``. The testbench reads the output words as two-state values, so outside ``gate-compare`` an x on ``out_word`` is caught only where it changes a compared value.
-- The packer, the allocator, the best-choice unit and the I2C target are proved with the x of their RTL as a don't-care. In the packer and the allocator it comes from a read of a three-entry array with the index 3, which neither the module index nor the grant outcome can hold. In the other two it appears only in the reference that synthesis writes and reaches no register.
+- The top-level netlist tests are seven runs of six tests, ``profiles`` on both builds, ``mode_each``, ``reset_chip``, ``ecc_counters`` and ``mode_buffer_reset`` on the default build and ``mode_minimal`` on the minimal build. They run without timing (``-nospecify``) and without forced upsets, and the only resets under traffic among them are the chip reset and the buffer resets of ``gate-compare``. The testbench reads the output words as two-state values, so outside ``gate-compare`` an x on ``out_word`` is caught only where it changes a compared value.
+- The packer, the allocator, the best-choice unit, the I2C target and the output formatter are proved with the x of their RTL as a don't-care. In the packer and the allocator it comes from a read of a three-entry array with the index 3, which neither the module index nor the grant outcome can hold. In the best-choice unit and the I2C target it appears only in the reference that synthesis writes and reaches no register, and in the formatter only in the assertion code.
 - The copy count does not check the voter, which only the gate-level upset test covers.
