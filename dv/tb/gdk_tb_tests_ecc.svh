@@ -448,7 +448,9 @@ class gdk_tb_ecc_tests;
         int unsigned first;
         int unsigned second;
         length_safe_pair(first, second);
+        // The upset request must fall for a cycle, or the second flip shows no edge
         env.flip_entry(slot, w, first);
+        env.cycles(1);
         env.flip_entry(slot, w, second);
         flipped++;
       end
