@@ -340,6 +340,28 @@ Cover point                               Hit when
 ``repeater_sending``, ``_not_sending``    A repeater packet has ``c`` of 0 or another count
 ``repeater_period_below_count``           A crossing's ``k`` is below ``c + 1`` of the crossing before
 ``truncated_<mode>``                      A truncated packet is seen in a non-threshold mode
+``inject_ecc_<field>``                    An injection flips one bit of that field (``data_bit``,
+                                          ``check_bit``, ``tag_copy_<c>``, ``start_copy_<c>``), or
+                                          two code bits (``two_bits``)
+``inject_module_<m>``                     An injection hits a word of module ``m``
+``inject_last_word_of_21``                An injection hits the last word of a 21-word packet
+``inject_armed_without_traffic``          An injection is armed while no module sends
+``inject_armed_during_flush``             An injection is armed while the buffer discards after a
+                                          buffer reset
+``inject_module_0_disabled``              An injection acts while module 0 is disabled
+``inject_clear_and_write_same_cycle``     A write of ``EccInject`` commits in the cycle the
+                                          injection acts
+``inject_armed_read_back``                ``EccInject`` is read back while armed
+``flip_ecc_<field>``                      A forced flip of a buffer entry bit of that field
+``ecc_flipped_packet_checked``            A packet holding a flipped word is compared
+``ecc_count_corrupted``                   A double error changes the count of a first word
+``receiver_reframed``                     The collector re-frames at the start lane of a status row
+``receiver_packets_lost``                 A packet is lost to the receiver before such a re-framing
+``buffer_reset_corrupted_count``          A buffer reset finishes a packet with a corrupted count
+``status_start_lane_set``                 A status word carries a start lane other than 0
+``status_word_uncorrectable``             A status word carries the uncorrectable flag
+``ecc_<kind>_counter_nonzero``            ``EccCorrected`` or ``EccUncorrectable`` reads nonzero
+``status_uncorrectable_<set|cleared>``    ``Status`` bit 5 reads set, or clear after its clear
 ========================================  ==========================================================
 
 Register and reset tests
@@ -732,7 +754,7 @@ Runs that pass in the simulator and fail only in Verilator are listed in ``dv/co
 Cover point totals
 ~~~~~~~~~~~~~~~~~~
 
-``dv/coverage/cover_points.txt`` lists every point of `Cover points`_ by name, with the patterns written out (96 names). The report adds up the ``COVER`` lines of all coverage runs point by point and prints the totals. A point that no run hits fails the target, unless it is named in a line of the known issues in the README, which then gives its reason. A name that a run prints and the list lacks is printed as well, and does not fail the target.
+``dv/coverage/cover_points.txt`` lists every point of `Cover points`_ by name, with the patterns written out (133 names). The report adds up the ``COVER`` lines of all coverage runs point by point and prints the totals. A point that no run hits fails the target, unless it is named in a line of the known issues in the README, which then gives its reason. A name that a run prints and the list lacks is printed as well, and does not fail the target.
 
 Results
 ~~~~~~~
@@ -753,7 +775,7 @@ Cover points hit                           96 of 96, the rarest           every 
                                            ``command_2`` once
 =========================================  =============================  ================  ==================
 
-Each of the 17 models is translated by one Verilator job and its C++ files are then compiled side by side with the free slots of the pool. A chip-level model takes about 1.5 CPU minutes to translate and about 10 to compile at ``-O1``. The unit models of the register file, best choice and super trigger cell compile their testbench and unit into one large function and take 5 to 9 minutes whatever the jobs. A top-level run takes 20 to 60 CPU seconds in Verilator, and a register test 2 to 4 minutes against about 26 seconds in the simulator. `CI run time`_ gives the time of the whole target.
+Each of the 18 models is translated by one Verilator job and its C++ files are then compiled side by side with the free slots of the pool. A chip-level model takes about 1.5 CPU minutes to translate and about 10 to compile at ``-O1``. The unit models of the register file, best choice and super trigger cell compile their testbench and unit into one large function and take 5 to 9 minutes whatever the jobs. A top-level run takes 20 to 60 CPU seconds in Verilator, and a register test 2 to 4 minutes against about 26 seconds in the simulator. `CI run time`_ gives the time of the whole target.
 
 CI run time
 -----------
