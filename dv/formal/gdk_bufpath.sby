@@ -33,9 +33,11 @@ pdr: timeout 600
 deep: mode bmc
 deep: depth 30
 deep: timeout 3600
+# A limit also counts the time a task waits for a job of the pool, so the decoder task has the limit of
+# the bounded tasks, although it takes seconds on an idle machine.
 ecc: mode bmc
 ecc: depth 1
-ecc: timeout 300
+ecc: timeout 1200
 
 [engines]
 # Tasks order and ecc run on bitwuzla, because bmc3 and yices take several times as long on the
