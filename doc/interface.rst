@@ -597,6 +597,54 @@ The block keeps one repeater count ``c`` over the aligned crossings, whatever th
 
 In a crossing with ``c = 0`` a module in repeater mode sends its 48 aligned 7-bit codes, count 26. The code of cell ``i`` takes stream bits ``22 + 7i`` to ``28 + 7i``, most significant bit first, and the two bits after cell 47 are zero. The codes are those of the lane words after the aligner, so a lane that is not used in the crossing gives codes 0 and the error flag, as in every mode. Masks and gains do not change the codes. In every other crossing the module sends the packet with count 0, one word with its header and sum code.
 
+Autoencoder
+~~~~~~~~~~~
+
+A module in the autoencoder mode sends 16 latent values of a small quantized network instead of its cells. The network has a fixed shape, and its weights, biases and shifts are settings shared by the three modules. The latent width ``W`` (1 to 8) sets the count and the length of the packet.
+
+=======  ===  ===  ===  ===  ===  ===  ===  ===
+``W``    1    2    3    4    5    6    7    8
+=======  ===  ===  ===  ===  ===  ===  ===  ===
+Count    2    3    4    5    7    8    9    10
+Words    2    2    3    3    4    4    5    5
+=======  ===  ===  ===  ===  ===  ===  ===  ===
+
+The count is ``ceil(16 W / 13)``. Latent ``n`` takes stream bits ``22 + W n`` to ``21 + W (n + 1)``, most significant bit first, so latent 0 starts in field 0. The bits after latent 15 are zero up to the end of the last field. Like the other modes, the packet goes through the usual allocation and may be truncated.
+
+Twelve output lanes carry 95 words in eight rows, since a status row has 11 free slots. Three modules in the mode therefore fit twelve lanes with ``W`` up to 4, at 9 words a crossing. From ``W = 5`` on they need 12 or 15 words a crossing, the buffer fills and the allocator truncates packets.
+
+The arithmetic below is exact. Products and sums are never rounded, a right shift floors, and a shift of a negative value stays negative.
+
+=====================  =====================================================================================
+Step                   Definition
+=====================  =====================================================================================
+Input                  the 48 recompressed codes of the module as unsigned values, 0 for a masked cell
+Pixels                 cell ``c`` is pixel ``p(k, y, x)`` of channel ``k = c div 16``, row ``y = (c mod 16) div 4``,
+                       column ``x = c mod 4``, and ``p`` is 0 for a row or column of 4
+Convolution weights    ``K[f][k][i][j]``, 6-bit signed, filter ``f`` 0 to 7, channel ``k``, tap row and column
+                       ``i`` and ``j`` 0 to 2, 216 in all
+Convolution            ``s[4f + 2u + v] = B1[f] + sum over k, i, j of K[f][k][i][j] * p(k, 2u + i, 2v + j)``
+                       for ``u`` and ``v`` 0 or 1, 32 sums, each within 19 bits signed
+First activation       ``h[o] = min(max(s[o], 0) >> Shift1, 255)``
+Dense weights          ``V[n][o]``, 6-bit signed, latent ``n`` 0 to 15, input ``o`` 0 to 31, 512 in all
+Dense layer            ``d[n] = B2[n] + sum over o of V[n][o] * h[o]``, each within 20 bits signed
+Latent                 ``z[n] = min(max(d[n] >> Shift2, 0), 2^W - 1)``
+=====================  =====================================================================================
+
+================  =====  =======================================================
+Setting           Bits   Range
+================  =====  =======================================================
+``K``, ``V``      6      -32 to 31, two's complement
+``B1``, ``B2``    16     -32768 to 32767, two's complement, at the scale of the sum
+``Shift1``        4      0 to 15
+``Shift2``        5      0 to 31
+``W``             4      1 to 8
+================  =====  =======================================================
+
+The padding adds one zero row below and one zero column to the right of every channel, so a filter at stride 2 gives two rows and two columns of outputs. A convolution sum has at most 27 products, each at most ``127 * 32``, which with the bias stays within 19 bits. A dense sum has 32 products of at most ``255 * 32``, within 20 bits with the bias.
+
+In this example every cell of the module has code 2 and none is masked. Filter 0 has all 27 weights at 1 and ``B1[0] = -20``, and every other weight and bias is 0. The convolution sums of filter 0 are 34, 16, 16 and 4, because the four outputs cover 27, 18, 18 and 12 pixels, and the other 28 sums are 0. With ``Shift1 = 1`` the activations are 17, 8, 8 and 2, then zeros. Let ``V[0][0]`` to ``V[0][3]`` be 1 with ``B2[0] = -3``, ``V[1][0] = -1`` and ``V[2][1] = 2``, and every other dense weight and bias 0. The dense sums are 32, -17, 16 and zeros. With ``Shift2 = 2`` and ``W = 3`` the latents are 7, 0 (since -17 shifts to -5) and 4, then zeros. The packet has count 4 and three words. Field 0 is ``0x1C40``, so bits 9:0 of word 0 are ``0x388``, and the rest of the packet is zero.
+
 Concurrent requests
 -------------------
 

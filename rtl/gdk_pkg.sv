@@ -140,6 +140,59 @@ package gdk_pkg;
   localparam int unsigned StcIndexW = 2;
   localparam logic [CellAddrW-1:0] EmptyAddress = 6'd63;  // best-choice field with no cell
 
+  // AUTOENCODER
+  // Cell c is pixel ((c mod 16) div 4, c mod 4) of channel c div 16. Convolution output
+  // 4 * filter + 2 * row + column is dense input of the same number.
+  // The builds do not contain the engine yet, which is linted alone, so they leave these unread.
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int unsigned AeChannels = 3;
+  localparam int unsigned AeSide = 4;  // pixels per row and per column of a channel
+  localparam int unsigned AeKernel = 3;
+  localparam int unsigned AeFilters = 8;
+  localparam int unsigned AeConvSide = 2;  // outputs per row and per column of a filter
+  localparam int unsigned AeConvOutputs = AeFilters * AeConvSide * AeConvSide;
+  localparam int unsigned AeLatents = 16;
+  localparam int unsigned AeWeightW = 6;
+  localparam int unsigned AeBiasW = 16;
+  localparam int unsigned AeConvSumW = 19;  // 27 products and the bias
+  localparam int unsigned AeActW = 8;
+  localparam int unsigned AeDenseSumW = 20;  // 32 products and the bias
+  localparam int unsigned AeShift1W = 4;
+  localparam int unsigned AeShift2W = 5;
+  localparam int unsigned AeWidthW = 4;
+  localparam int unsigned AeMaxWidth = 8;
+  localparam int unsigned AeLatentBits = AeLatents * AeMaxWidth;
+  localparam int unsigned AeFields = (AeLatentBits + FieldW - 1) / FieldW;
+  /* verilator lint_on UNUSEDPARAM */
+
+  // One weight set serves every module
+  typedef struct packed {
+    logic [AeFilters-1:0][AeChannels-1:0][AeKernel-1:0][AeKernel-1:0][AeWeightW-1:0] conv_weight;
+    logic [AeFilters-1:0][AeBiasW-1:0] conv_bias;
+    logic [AeLatents-1:0][AeConvOutputs-1:0][AeWeightW-1:0] dense_weight;
+    logic [AeLatents-1:0][AeBiasW-1:0] dense_bias;
+  } gdk_ae_weights_t;
+
+  // One module's half crossing. The control fields hold for both halves of a crossing.
+  typedef struct packed {
+    logic                            valid;   // half 0, then half 1 next cycle
+    logic                            half;
+    logic [HalfCells-1:0][CodeW-1:0] code;
+    logic [HalfCells-1:0]            mask;
+    logic                            select;  // module in the autoencoder mode
+    logic [AeWidthW-1:0]             width;   // W, 1 to 8
+    logic [AeShift1W-1:0]            shift1;
+    logic [AeShift2W-1:0]            shift2;
+  } gdk_ae_in_t;
+
+  // Latent fields of one module, field 0 first, held in a + 8 and a + 9
+  typedef struct packed {logic [AeFields-1:0][FieldW-1:0] field;} gdk_ae_out_t;
+
+  // Packet count of a latent width, ceil(16 W / 13)
+  function automatic logic [CountW-1:0] ae_count(input logic [AeWidthW-1:0] width);
+    return CountW'((AeLatents * int'(width) + FieldW - 1) / FieldW);
+  endfunction
+
   // FAST COMMANDS
   // A command word is {code, ~code}, so any single-bit error breaks the pair.
   typedef enum logic [FcCodeW-1:0] {
