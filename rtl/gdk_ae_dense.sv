@@ -26,6 +26,7 @@ module gdk_ae_dense
   localparam int unsigned MagnitudeW = AeDenseSumW - 1;
   localparam int unsigned PlaceW = $clog2(AeMaxWidth);
   localparam int unsigned StreamW = AeFields * FieldW;
+  localparam int unsigned TailW = StreamW - AeLatentBits;  // zero bits after latent 15
 
   typedef logic signed [AeDenseSumW-1:0] dense_sum_t;
   typedef logic [AeLatentBits-1:0] placed_t;  // stream bit 0 at the top
@@ -34,8 +35,8 @@ module gdk_ae_dense
     $error("gdk_ae_dense: the inputs are shared by two cycles and W is coded in %0d bits", PlaceW);
   end
 
-  if (StreamW < AeLatentBits) begin : g_stream_check
-    $error("gdk_ae_dense: %0d fields do not hold %0d latent bits", AeFields, AeLatentBits);
+  if (StreamW <= AeLatentBits || TailW > FieldW) begin : g_stream_check
+    $error("gdk_ae_dense: the last of %0d fields must end in zero bits", AeFields);
   end
 
   // First activation, min(max(s, 0) >> Shift1, 255)
@@ -73,10 +74,13 @@ module gdk_ae_dense
   // STAGE FLAGS
   // dense_half marks a + 6 of a selected crossing only, so the shared multipliers and the sum
   // register stay still while the engine is idle.
+  logic dense_first;  // a + 5 of a selected crossing
   logic stage6;  // a + 6 of any crossing
   logic stage7;  // a + 7 of any crossing
   logic dense_half;
   logic latent_select;  // a + 7 of a selected crossing
+
+  assign dense_first = start && select;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -87,7 +91,7 @@ module gdk_ae_dense
     end else begin
       stage6        <= start;
       stage7        <= stage6;
-      dense_half    <= start && select;
+      dense_half    <= dense_first;
       latent_select <= dense_half;
     end
   end
@@ -110,8 +114,8 @@ module gdk_ae_dense
   dense_sum_t [AeLatents-1:0] dense_next;
 
   for (genvar n = 0; n < AeLatents; n++) begin : g_latent
-    logic signed [HalfInputs-1:0][ProductW-1:0] product;
-    dense_sum_t                                 addend;
+    logic [HalfInputs-1:0][ProductW-1:0] product;
+    dense_sum_t addend;
 
     for (genvar i = 0; i < HalfInputs; i++) begin : g_product
       logic [AeWeightW-1:0] weight;
@@ -132,7 +136,7 @@ module gdk_ae_dense
   end
 
   always_ff @(posedge clk) begin
-    if ((start && select) || dense_half) begin
+    if (dense_first || dense_half) begin
       dense_sum <= dense_next;
     end
   end
@@ -172,7 +176,7 @@ module gdk_ae_dense
     end
   end
 
-  assign stream = {placed[place], (StreamW - AeLatentBits)'(0)};
+  assign stream = {placed[place], TailW'(0)};
 
   // OUTPUT REGISTER
   always_ff @(posedge clk) begin
@@ -211,6 +215,7 @@ module gdk_ae_dense
   assert property (@(posedge clk) disable iff (!rst_n) stage7 && !latent_select |=> latent == '0);
 
   stream_tail_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) stage7 |=> latent.field[AeFields-1][StreamW-AeLatentBits-1:0] == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stage7 |=> latent.field[AeFields-1][TailW-1:0] == '0);
 
 endmodule
