@@ -43,15 +43,17 @@ module gdk_ae_dense
   function automatic logic [AeActW-1:0] activate(input logic [AeConvSumW-1:0] conv_sum,
                                                  input logic [AeShift1W-1:0] shift);
     logic [AeConvSumW-2:0] shifted;
+    logic [    AeActW-1:0] value;
 
     shifted = conv_sum[AeConvSumW-2:0] >> shift;
     if (conv_sum[AeConvSumW-1]) begin
-      return '0;
+      value = '0;
+    end else if (shifted[AeConvSumW-2:AeActW] != '0) begin
+      value = '1;
+    end else begin
+      value = shifted[AeActW-1:0];
     end
-    if (shifted[AeConvSumW-2:AeActW] != '0) begin
-      return '1;
-    end
-    return shifted[AeActW-1:0];
+    return value;
   endfunction
 
   // Latent value, min(max(d >> Shift2, 0), limit). A negative sum stays negative after the
@@ -60,15 +62,17 @@ module gdk_ae_dense
                                                      input logic [AeShift2W-1:0] shift,
                                                      input logic [AeMaxWidth-1:0] limit);
     logic [MagnitudeW-1:0] magnitude;
+    logic [AeMaxWidth-1:0] value;
 
     magnitude = dense_sum[MagnitudeW-1:0] >> shift;
     if (dense_sum[AeDenseSumW-1]) begin
-      return '0;
+      value = '0;
+    end else if (magnitude > MagnitudeW'(limit)) begin
+      value = limit;
+    end else begin
+      value = magnitude[AeMaxWidth-1:0];
     end
-    if (magnitude > MagnitudeW'(limit)) begin
-      return limit;
-    end
-    return magnitude[AeMaxWidth-1:0];
+    return value;
   endfunction
 
   // STAGE FLAGS
