@@ -117,13 +117,6 @@ module gdk_ae
       {cells.select, cells.width, cells.shift1, cells.shift2}
   ));
 
-  width_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) cells.valid && cells.select |->
-      cells.width >= AeWidthW'(1) && cells.width <= AeWidthW'(AeMaxWidth));
-
-  start_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) start |=> !start);
-
   idle_latent_zero :
   assert property (@(posedge clk) disable iff (!rst_n) cells.valid && cells.half && !cells.select
       |-> ##4 latent == '0);

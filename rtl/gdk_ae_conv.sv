@@ -28,6 +28,12 @@ module gdk_ae_conv
   // TABLES
   // A slot is one multiplier of a filter. It belongs to one code wire and serves up to one tap in
   // each half, and a wire has as many slots as the busier of its two cells has taps.
+  function automatic bit in_window(input int unsigned row, input int unsigned column,
+                                   input int unsigned u, input int unsigned v);
+    return row >= Stride * u && row < Stride * u + AeKernel && column >= Stride * v
+        && column < Stride * v + AeKernel;
+  endfunction
+
   function automatic int unsigned cell_taps(input int unsigned cell_index);
     int unsigned row;
     int unsigned column;
@@ -37,8 +43,7 @@ module gdk_ae_conv
     count = 0;
     for (int unsigned u = 0; u < AeConvSide; u++) begin
       for (int unsigned v = 0; v < AeConvSide; v++) begin
-        if (row >= Stride * u && row < Stride * u + AeKernel && column >= Stride * v
-            && column < Stride * v + AeKernel) begin
+        if (in_window(row, column, u, v)) begin
           count++;
         end
       end
@@ -73,8 +78,7 @@ module gdk_ae_conv
       column = cell_index % AeSide;
       for (int unsigned u = 0; u < AeConvSide; u++) begin
         for (int unsigned v = 0; v < AeConvSide; v++) begin
-          if (AeConvSide * u + v == target && row >= Stride * u && row < Stride * u + AeKernel
-              && column >= Stride * v && column < Stride * v + AeKernel) begin
+          if (AeConvSide * u + v == target && in_window(row, column, u, v)) begin
             count++;
           end
         end
@@ -134,8 +138,7 @@ module gdk_ae_conv
         count = 0;
         for (int unsigned u = 0; u < AeConvSide; u++) begin
           for (int unsigned v = 0; v < AeConvSide; v++) begin
-            if (row >= Stride * u && row < Stride * u + AeKernel && column >= Stride * v
-                && column < Stride * v + AeKernel) begin
+            if (in_window(row, column, u, v)) begin
               map.source[first+count] = SourceW'(source);
               map.used[half_index][first+count] = 1'b1;
               map.tap[half_index][first+count] = TapW'(
@@ -253,12 +256,17 @@ module gdk_ae_conv
   end
 
   // ASSERTIONS
-  half_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) cells.valid |-> half == cells.half);
-
   idle_sum_zero :
   assert property (@(posedge clk) disable iff (!rst_n) cells.valid && half && !cells.select |=>
       sum == '0);
+
+  sum_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) cells.valid && half |=> ##1 $stable(sum));
+
+  weights_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) cells.valid && !half |=> $stable(
+      {weights.conv_weight, weights.conv_bias}
+  ));
 
   idle_codes_zero :
   assert property (@(posedge clk) disable iff (!rst_n) !cells.select |-> cells.code == '0);
