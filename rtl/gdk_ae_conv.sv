@@ -168,8 +168,8 @@ module gdk_ae_conv
 
   // Adder input p of an output takes the p-th slot routed to it in the current half
   function automatic term_map_t build_terms(
-      input logic [Halves-1:0][Slots-1:0] slot_used,
-      input logic [Halves-1:0][Slots-1:0][TargetW-1:0] slot_target);
+      input logic [Halves-1:0][Slots-1:0] used,
+      input logic [Halves-1:0][Slots-1:0][TargetW-1:0] target_of);
     term_map_t   map;
     int unsigned count;
     map = '0;
@@ -177,7 +177,7 @@ module gdk_ae_conv
       for (int unsigned target = 0; target < FilterOutputs; target++) begin
         count = 0;
         for (int unsigned slot = 0; slot < Slots; slot++) begin
-          if (slot_used[half_index][slot] && slot_target[half_index][slot] == TargetW'(target)) begin
+          if (used[half_index][slot] && target_of[half_index][slot] == TargetW'(target)) begin
             map.used[half_index][target][count] = 1'b1;
             map.slot[half_index][target][count] = SlotW'(slot);
             count++;
