@@ -5,6 +5,7 @@ SHELL       := bash
 
 TOP            := gdk_conc
 BUILDS         := default minimal
+ALONE          := gdk_ae
 OUT            := build
 NPROC          := $(shell nproc 2>/dev/null || echo 1)
 JOBS           ?= $(NPROC)
@@ -24,6 +25,7 @@ TECH_LEF      := $(STDCELL)/lef/sg13g2_tech.lef
 CELL_LEF      := $(STDCELL)/lef/sg13g2_stdcell.lef
 SDC           := syn/constraints.sdc
 LINT_WAIVERS  := $(wildcard rtl/lint/verilator.vlt)
+ALONE_WAIVERS := rtl/lint/alone.vlt
 SLANG_WAIVERS := $(wildcard rtl/lint/slang.f)
 
 export SIM_RUN SIM_RANDOM_INIT SIM_ERROR_REGEX SIM_BUILD_ERROR_REGEX
@@ -38,13 +40,15 @@ ended       = echo "$(1): ended after $$(( $$(date +%s) - $(MAKE_START) )) s, ex
 .PHONY: formal formal-proofs formal-pdr formal-deep formal-check-tools
 .PHONY: $(addprefix synth-,$(BUILDS))
 .PHONY: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: $(addprefix lint-verilator-,$(ALONE)) $(addprefix lint-slang-,$(ALONE)) $(addprefix elab-,$(ALONE))
 
 all: lint test elab
 
 # LINT
+# Each build is linted from its top, and a unit that no build contains yet from its own file list.
 lint:
-	@status=0; $(MAKE) --no-print-directory $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) \
-	  || status=$$?; $(call ended,$@); exit $$status
+	@status=0; $(MAKE) --no-print-directory $(addprefix lint-verilator-,$(BUILDS) $(ALONE)) \
+	  $(addprefix lint-slang-,$(BUILDS) $(ALONE)) || status=$$?; $(call ended,$@); exit $$status
 
 $(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%: rtl/$(TOP)_%.f $(LINT_WAIVERS)
 	verilator --lint-only -Wall --top-module $(TOP) --Mdir $(OUT)/lint/verilator-$* $(LINT_WAIVERS) -f $<
@@ -52,14 +56,26 @@ $(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%: rtl/$(TOP)_%.f $(LINT_
 $(addprefix lint-slang-,$(BUILDS)): lint-slang-%: rtl/$(TOP)_%.f
 	slang --quiet -Werror --top $(TOP) $(addprefix -f ,$(SLANG_WAIVERS)) -f $<
 
+$(addprefix lint-verilator-,$(ALONE)): lint-verilator-%: rtl/%.f $(LINT_WAIVERS) $(ALONE_WAIVERS)
+	verilator --lint-only -Wall --top-module $* --Mdir $(OUT)/lint/verilator-$* $(LINT_WAIVERS) $(ALONE_WAIVERS) -f $<
+
+$(addprefix lint-slang-,$(ALONE)): lint-slang-%: rtl/%.f
+	slang --quiet -Werror --top $* $(addprefix -f ,$(SLANG_WAIVERS)) -f $<
+
 # ELABORATION
 elab:
-	@status=0; $(MAKE) --no-print-directory $(addprefix elab-,$(BUILDS)) || status=$$?; $(call ended,$@); exit $$status
+	@status=0; $(MAKE) --no-print-directory $(addprefix elab-,$(BUILDS) $(ALONE)) || status=$$?; $(call ended,$@); \
+	exit $$status
 
-$(addprefix elab-,$(BUILDS)): elab-%: rtl/$(TOP)_%.f
+# A build is read from its top, a unit alone from its own file list.
+elab_files = $(if $(filter $(1),$(BUILDS)),rtl/$(TOP)_$(1).f,rtl/$(1).f)
+elab_top   = $(if $(filter $(1),$(BUILDS)),$(TOP),$(1))
+
+$(addprefix elab-,$(BUILDS) $(ALONE)): elab-%:
 	@mkdir -p $(OUT)/elab
-	@echo "elaborating the $* build for synthesis"
-	@status=0; $(ELAB_LINT) --top $(TOP) -f $< > $(OUT)/elab/$*.log 2>&1 || status=$$?; \
+	@echo "elaborating $(call elab_top,$*) from $(call elab_files,$*) for synthesis"
+	@status=0; $(ELAB_LINT) --top $(call elab_top,$*) -f $(call elab_files,$*) > $(OUT)/elab/$*.log 2>&1 \
+	  || status=$$?; \
 	if [ $$status -ne 0 ] || grep -Eq '$(ELAB_ERROR_REGEX)' $(OUT)/elab/$*.log; then \
 	  cat $(OUT)/elab/$*.log; echo "elab-$*: failed (exit $$status), log in $(OUT)/elab/$*.log"; exit 1; \
 	fi
@@ -193,7 +209,8 @@ coverage: check-coverage-tools
 	verilator_coverage --write $(COVERAGE_OUT)/merged.dat --write-info $(COVERAGE_OUT)/merged.info "$${data[@]}"; \
 	$(PYTHON) dv/coverage/report.py --info $(COVERAGE_OUT)/merged.info --runs $(COVERAGE_OUT) \
 	  --exclusions $(COVERAGE_EXCLUSIONS) --points $(COVERAGE_POINTS) --readme README.rst \
-	  --filelist rtl/$(TOP)_default.f --line-limit $(COVERAGE_LINE_MIN) --branch-limit $(COVERAGE_BRANCH_MIN) \
+	  --filelist rtl/$(TOP)_default.f $(addprefix --filelist rtl/,$(addsuffix .f,$(ALONE))) \
+	  --line-limit $(COVERAGE_LINE_MIN) --branch-limit $(COVERAGE_BRANCH_MIN) \
 	  --output $(COVERAGE_OUT)/report.txt || status=1; \
 	if [ $$status -ne 0 ]; then echo "coverage: failed, see the runs above and $(COVERAGE_OUT)/report.txt" >&2; fi; \
 	$(call ended,$@); exit $$status

@@ -141,14 +141,15 @@ def cover_table(expected, hits, issues, runs):
 def main():
     parser = argparse.ArgumentParser(description="Line and branch coverage of the RTL and the cover points.")
     parser.add_argument("--root", default=".")
-    for name in ("--info", "--runs", "--exclusions", "--points", "--readme", "--filelist", "--output"):
+    for name in ("--info", "--runs", "--exclusions", "--points", "--readme", "--output"):
         parser.add_argument(name, required=True)
+    parser.add_argument("--filelist", action="append", required=True, help="RTL file list, once per list")
     for name in ("--line-limit", "--branch-limit"):
         parser.add_argument(name, type=float, required=True)
     arguments = parser.parse_args()
 
     root = Path(arguments.root).resolve()
-    for path in (arguments.info, arguments.exclusions, arguments.points, arguments.readme, arguments.filelist):
+    for path in (arguments.info, arguments.exclusions, arguments.points, arguments.readme, *arguments.filelist):
         if not (root / path).is_file():
             fail(f"no {path}")
     files = read_info(root / arguments.info, root)
@@ -162,7 +163,8 @@ def main():
     data = sorted((root / arguments.runs).glob("*/*.dat"))
     if not logs or not data:
         fail(f"no run logs or coverage data under {arguments.runs}")
-    rtl = [line for line in stripped(root / arguments.filelist) if line.startswith("rtl/") and line.endswith(".sv")]
+    rtl = sorted({line for filelist in arguments.filelist for line in stripped(root / filelist)
+                  if line.startswith("rtl/") and line.endswith(".sv")})
 
     # LINES AND BRANCHES
     stale = [f"{name} {first}-{last}" for name, first, last, _, lines, branches in excluded if not lines + branches]
