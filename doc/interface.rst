@@ -643,7 +643,7 @@ Setting           Bits   Range
 
 The padding adds one zero row below and one zero column to the right of every channel, so a filter at stride 2 gives two rows and two columns of outputs. A convolution sum has at most 27 products, each at most ``127 * 32``, which with the bias stays within 19 bits. A dense sum has 32 products of at most ``255 * 32``, within 20 bits with the bias.
 
-In this example every cell of the module has code 2 and none is masked. Filter 0 has all 27 weights at 1 and ``B1[0] = -20``, and every other weight and bias is 0. The convolution sums of filter 0 are 34, 16, 16 and 4, because the four outputs cover 27, 18, 18 and 12 pixels, and the other 28 sums are 0. With ``Shift1 = 1`` the activations are 17, 8, 8 and 2, then zeros. Let ``V[0][0]`` to ``V[0][3]`` be 1 with ``B2[0] = -3``, ``V[1][0] = -1`` and ``V[2][1] = 2``, and every other dense weight and bias 0. The dense sums are 32, -17, 16 and zeros. With ``Shift2 = 2`` and ``W = 3`` the latents are 7, 0 (since -17 shifts to -5) and 4, then zeros. The packet has count 4 and three words. Field 0 is ``0x1C40``, so bits 9:0 of word 0 are ``0x388``, and the rest of the packet is zero.
+In this example every cell of the module has code 2 and none is masked. Filter 0 has all 27 weights at 1 and ``B1[0] = -20``, and every other weight and bias is 0. The convolution sums of filter 0 are 34, 16, 16 and 4, because the four outputs cover 27, 18, 18 and 12 pixels, and the other 28 sums are 0. With ``Shift1 = 1`` the activations are 17, 8, 8 and 2, then zeros. Let ``V[0][0]`` to ``V[0][3]`` be 1 with ``B2[0] = -3``, ``V[1][0] = -1`` and ``V[2][1] = 2``, and every other dense weight and bias 0. The dense sums are 32, -17, 16 and zeros. With ``Shift2 = 2`` and ``W = 3`` the latents are 7, 0 (since -17 shifts to -5) and 4, then zeros. The packet has count 4 and three words. Field 0 is ``0x1C40``, so bits 9:0 of word 0 are ``0x388`` and every later bit of the packet is zero. At unity gains the module sum is 96 with the code ``0x24``, so word 0 of crossing 0 without an error is ``0x00241388``.
 
 Concurrent requests
 -------------------
