@@ -3,6 +3,7 @@ package gdk_tb_pkg;
 
   `include "gdk_tb_cover.svh"
   `include "gdk_tb_format.svh"
+  `include "gdk_tb_ae.svh"
   `include "gdk_tb_ecc.svh"
   `include "gdk_tb_config.svh"
   `include "gdk_tb_packet.svh"

@@ -1,0 +1,116 @@
+typedef struct {
+  int conv_weight[8][3][3][3];  // K[f][k][i][j]
+  int conv_bias[8];
+  int dense_weight[16][32];  // V[n][o]
+  int dense_bias[16];
+} gdk_tb_ae_weights_t;
+
+// Autoencoder network of one module, in exact integer arithmetic
+class gdk_tb_ae;
+
+  localparam int Cells = 48;
+  localparam int Side = 4;
+  localparam int Filters = 8;
+  localparam int Channels = 3;
+  localparam int Kernel = 3;
+  localparam int Outputs = 32;
+  localparam int Latents = 16;
+  localparam int FieldBits = 13;
+
+  // PIXELS
+  static function void pixels(bit [6:0] code[Cells], bit [Cells-1:0] mask, output int value[Cells]);
+    foreach (value[c]) value[c] = mask[c] ? 0 : int'(code[c]);
+  endfunction
+
+  // Rows and columns of 4 are the padding
+  static function int pixel(int value[Cells], int k, int y, int x);
+    if (y >= Side || x >= Side) return 0;
+    return value[Side*Side*k+Side*y+x];
+  endfunction
+
+  // CONVOLUTION
+  static function void convolution(bit [6:0] code[Cells], bit [Cells-1:0] mask,
+                                   gdk_tb_ae_weights_t weights, output int sum[Outputs]);
+    int value[Cells];
+    pixels(code, mask, value);
+    for (int f = 0; f < Filters; f++) begin
+      for (int u = 0; u < 2; u++) begin
+        for (int v = 0; v < 2; v++) begin
+          int total;
+          total = weights.conv_bias[f];
+          for (int k = 0; k < Channels; k++) begin
+            for (int i = 0; i < Kernel; i++) begin
+              for (int j = 0; j < Kernel; j++) begin
+                total += weights.conv_weight[f][k][i][j] * pixel(value, k, 2 * u + i, 2 * v + j);
+              end
+            end
+          end
+          sum[4*f+2*u+v] = total;
+        end
+      end
+    end
+  endfunction
+
+  static function void activation(int sum[Outputs], int unsigned shift1,
+                                  output int activated[Outputs]);
+    foreach (sum[o]) begin
+      int value;
+      value = (sum[o] < 0) ? 0 : sum[o] >>> shift1;
+      activated[o] = (value > 255) ? 255 : value;
+    end
+  endfunction
+
+  // DENSE LAYER
+  static function void dense(int activated[Outputs], gdk_tb_ae_weights_t weights,
+                             output int sum[Latents]);
+    for (int n = 0; n < Latents; n++) begin
+      sum[n] = weights.dense_bias[n];
+      for (int o = 0; o < Outputs; o++) sum[n] += weights.dense_weight[n][o] * activated[o];
+    end
+  endfunction
+
+  // The arithmetic shift floors, so a negative sum stays negative.
+  static function void latents(int sum[Latents], int unsigned shift2, int unsigned width,
+                               output bit [7:0] latent[Latents]);
+    int top = (1 << width) - 1;
+    foreach (sum[n]) begin
+      int value;
+      value = sum[n] >>> shift2;
+      latent[n] = 8'((value < 0) ? 0 : (value > top) ? top : value);
+    end
+  endfunction
+
+  static function void network(
+      bit [6:0] code[Cells], bit [Cells-1:0] mask, gdk_tb_ae_weights_t weights, int unsigned shift1,
+      int unsigned shift2, int unsigned width, output bit [7:0] latent[Latents]);
+    int conv_sum [Outputs];
+    int activated[Outputs];
+    int dense_sum[Latents];
+    convolution(code, mask, weights, conv_sum);
+    activation(conv_sum, shift1, activated);
+    dense(activated, weights, dense_sum);
+    latents(dense_sum, shift2, width, latent);
+  endfunction
+
+  // PACKET FIELDS
+  static function int unsigned count(int unsigned width);
+    return (Latents * width + FieldBits - 1) / FieldBits;
+  endfunction
+
+  // Latent n takes W bits from stream bit W * n, most significant first, and the rest is zero.
+  static function void fields(bit [7:0] latent[Latents], int unsigned width,
+                              output bit [12:0] field[$]);
+    bit stream[$];
+    field.delete();
+    foreach (latent[n]) begin
+      for (int b = int'(width) - 1; b >= 0; b--) stream.push_back(latent[n][b]);
+    end
+    while (stream.size() % FieldBits != 0) stream.push_back(1'b0);
+    for (int f = 0; f < stream.size() / FieldBits; f++) begin
+      bit [12:0] value;
+      for (int b = 0; b < FieldBits; b++) value[FieldBits-1-b] = stream[FieldBits*f+b];
+      field.push_back(value);
+    end
+  endfunction
+
+endclass
