@@ -16,22 +16,8 @@ module gdk_ae
     output out_t     latent
 );
 
-  localparam int unsigned StreamBits = AeFields * FieldW;
-
-  // Stream bit b sits in field b / 13 at bit 12 - b % 13
-  function automatic logic [AeFields-1:0][FieldW-1:0] tail_mask(input logic [AeWidthW-1:0] width);
-    logic [AeFields-1:0][FieldW-1:0] mask;
-    mask = '0;
-    for (int unsigned bit_index = 0; bit_index < StreamBits; bit_index++) begin
-      if (bit_index >= AeLatents * int'(width)) begin
-        mask[bit_index/FieldW][FieldW-1-bit_index%FieldW] = 1'b1;
-      end
-    end
-    return mask;
-  endfunction
-
   // INPUT GATING
-  gdk_ae_in_t gated;
+  in_t gated;
 
   always_comb begin
     gated = cells;
@@ -125,12 +111,5 @@ module gdk_ae
   assert property (@(posedge clk) disable iff (!rst_n) cells.valid && cells.half |-> ##5 $stable(
       latent
   ));
-
-  tail_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      cells.valid && cells.half && cells.select, 4
-  ) |-> (latent.field & tail_mask(
-      $past(cells.width, 4)
-  )) == '0);
 
 endmodule

@@ -39,6 +39,18 @@ module gdk_ae_dense
     $error("gdk_ae_dense: the last of %0d fields must end in zero bits", AeFields);
   end
 
+  // Stream bits from 16 W on, for the assertions
+  function automatic logic [AeFields-1:0][FieldW-1:0] tail_mask(input logic [PlaceW-1:0] place);
+    logic [AeFields-1:0][FieldW-1:0] mask;
+    mask = '0;
+    for (int unsigned bit_index = 0; bit_index < StreamW; bit_index++) begin
+      if (bit_index >= AeLatents * (int'(place) + 1)) begin
+        mask[bit_index/FieldW][FieldW-1-bit_index%FieldW] = 1'b1;
+      end
+    end
+    return mask;
+  endfunction
+
   // First activation, min(max(s, 0) >> Shift1, 255)
   function automatic logic [AeActW-1:0] activate(input logic [AeConvSumW-1:0] conv_sum,
                                                  input logic [AeShift1W-1:0] shift);
@@ -220,6 +232,8 @@ module gdk_ae_dense
 
   stream_tail_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-    stage7 |=> latent.field[AeFields-1][TailW-1:0] == '0);
+    stage7 && latent_select |=> (latent.field & tail_mask(
+      $past(place)
+  )) == '0);
 
 endmodule
