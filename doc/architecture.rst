@@ -211,7 +211,7 @@ Autoencoder engine
 
   A code wire carries cell ``c`` in half 0 and cell ``c + 24`` in half 1. Each wire has, per filter, as many multipliers as the busier of its two cells has taps, which gives 45 slots a filter and 360 multipliers of 7 by 6 bits. A slot takes its weight through a two-way select on a local half flop and may feed a different output in each half. Each convolution output has one adder, as wide as its busier half (15 products for output 0), which adds the bias in half 0 and the partial sum in half 1. Half 0 has 35 products a filter and half 1 has 40, so 240 of the 360 multipliers work in both cycles and the others in one. Letting a slot choose between two codes would bring the count to 320, at the cost of a 7-bit select on every slot, and we did not take it. The dense layer uses 256 multipliers of 8 by 6 bits, multiplier ``(n, i)`` taking input ``i`` in ``a + 5`` and input ``i + 16`` in ``a + 6``, and one 20-bit register per latent holds the partial sum and then the whole sum.
 
-  The convolution sums load zeros for a crossing outside the mode and hold in ``a + 5`` and ``a + 6``, so the activation is formed from them in both dense cycles. The select bit, ``W`` and the shifts of the crossing are registered in ``a + 4`` and again in ``a + 6`` for the latent step, because the next crossing's settings arrive in ``a + 5``. The engine reads its weights without a register. The register file changes them only as a second cycle begins, so each layer reads one value in both of its cycles.
+  The convolution sums load zeros for a crossing outside the mode and hold in ``a + 5`` and ``a + 6``, so the activation is formed from them in both dense cycles. The select bit, ``W`` and the shifts of the crossing are registered in ``a + 4`` and again in ``a + 6`` for the latent step, because the next crossing's settings arrive in ``a + 5``. The engine reads its weights without a register, so they may change only as a second cycle begins, which keeps each layer on one value in both of its cycles. The engine asserts it.
 
 Shared buffer
 -------------
