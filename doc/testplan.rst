@@ -35,6 +35,13 @@ Testbench              Runs                            What it covers
                                                        column table: every single flip of the 39 code bits corrected, all
                                                        741 pairs detected, over extreme and random data, every triple of
                                                        eight words, and all 128 syndromes
+``gdk_ae``             random to weights               one autoencoder engine against the network model of the testbench:
+                                                       random weights, biases, shifts, ``W`` and masks over back-to-back
+                                                       crossings and gaps, all codes 127 with every weight +31 and then -32,
+                                                       all codes 0, all cells masked, each shift at 0 and at its maximum,
+                                                       ``W`` of 1 and 8, both ends of both saturations, the largest biases,
+                                                       the worked example of the specification, a reset in mid-traffic, and
+                                                       weight sets changed at second cycles with crossings in flight
 =====================  ==============================  ========================================================================
 
 Top-level testbench
@@ -363,6 +370,23 @@ Cover point                               Hit when
 ``ecc_<kind>_counter_nonzero``            ``EccCorrected`` or ``EccUncorrectable`` reads nonzero
 ``status_uncorrectable_<set|cleared>``    ``Status`` bit 5 reads set, or clear after its clear
 ========================================  ==========================================================
+
+Autoencoder engine timing
+-------------------------
+
+One engine was synthesized alone at the slow corner (1.08 V, 125 C) with the project's constraints, ``make synth-unit UNIT=gdk_ae UNIT_FILES=rtl/gdk_ae.f``, before the rest of the mode was built. Every input of the unit has the chip-pin budget of 3.75 ns, so the weights are budgeted as if they came from the pins. The engine has 160,051 cells, 1,700 flops and 1.60 mm\ :sup:`2` of cell area. The slacks below are in ns at 12.5 ns, per group of registers that ends an engine cycle. The layout estimate and the netlist as written come from that target. The placed figure comes from a placement with buffering and sizing by the router's timing repair at the utilization of the unit layouts, run by hand outside the make targets, so it is a guide until the engine is laid out by ``make pnr``.
+
+=====================================  ===========  ===============  ========  ================================
+Registers                              Cycle        Layout estimate  Netlist   Placed and repaired
+=====================================  ===========  ===============  ========  ================================
+Partial convolution sums               ``a + 3``    +0.115           -1.399    +0.591
+Convolution sums                       ``a + 4``    +0.122           -1.411    +0.582
+Dense sums (partial and whole)         ``a + 5``,   +0.124           -2.164    +0.528
+                                       ``a + 6``
+Latent fields                          ``a + 7``    not taken        +3.974    +2.438
+=====================================  ===========  ===============  ========  ================================
+
+Synthesis trades spare time for area, so its slack sits close to zero at any clock. The margin was therefore found by hand, building with a copy of the constraints at a shorter period and timing the result at 12.5 ns. Built for 11.5 ns the engine misses its own period by 0.07 ns in the layout estimate, so the margin is about 0.9 ns. With the repair asked for a margin of 1 ns, the placed engine keeps +1.17 ns at 12.5 ns for 14 % more area. The paths that miss in the netlist as written start at the weight and code ports with their 3.75 ns budget and at the two local half flops, which drive thousands of selects before fan-out repair. The fallback schedule, with the whole dense layer in ``a + 6`` on 512 multipliers, was measured on probes of one latent and gave no better slack for nearly twice the area, so the schedule of the architecture note is kept.
 
 Register and reset tests
 ------------------------
