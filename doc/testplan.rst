@@ -783,18 +783,16 @@ Cover point totals
 Results
 ~~~~~~~
 
-Every Verilator run passed, and no run is listed as a known failure. The figures are from the ``.ci/run`` with the buffer ECC in `CI run time`_.
+Every Verilator run passed, and no run is listed as a known failure. The figures are from the ``.ci/run`` with the autoencoder engine, which ran the tests of the buffer ECC run and the nine runs of the engine's unit bench.
 
 =========================================  =============================  ================  ==================
 Figure                                     Measured                       Target            Make target
 =========================================  =============================  ================  ==================
-Runs in Verilator                          250 passed, 0 failed           every run passes  ``make coverage``
-Line coverage of ``rtl/``                  1794 of 1794 (100.0 %), 1805   at least 90 %     ``make coverage``
-                                           of 1868 (96.6 %) without the
-                                           exclusions
-Branch coverage of ``rtl/``                2107 of 2107 (100.0 %), 2118   at least 90 %     ``make coverage``
-                                           of 2188 (96.8 %) without the
-                                           exclusions
+Runs in Verilator                          259 passed, 0 failed           every run passes  ``make coverage``
+Line coverage of ``rtl/``                  1899 of 1899 (100.0 %) after   at least 90 %     ``make coverage``
+                                           the exclusions
+Branch coverage of ``rtl/``                2172 of 2172 (100.0 %) after   at least 90 %     ``make coverage``
+                                           the exclusions
 Cover points hit                           133 of 133, the rarest         every point       ``make coverage``
                                            ``command_2`` and three
                                            injection cases once
@@ -839,6 +837,7 @@ one pool, lists in build order           33 min 14   13,929 s     6,382 MiB    f
                                                                                machine for its first 20 minutes
 one pool, runs of the lists take turns   32 min 54   15,562 s     4,972 MiB    nothing else on the machine
 the same with the buffer ECC             39 min 23   18,581 s     4,774 MiB    nothing else on the machine
+the same with the autoencoder engine     43 min 8    20,293 s     4,897 MiB    nothing else on the machine
 =======================================  ==========  ===========  ===========  ======================================
 
 In the run with the lists in build order, formal ended after 8 min 53 s, test after 24 min 4 and coverage after 33 min 14, and the register tests in Verilator ran last, alone on the machine for the final 6 minutes. The peak memory counts every process on the machine, and the largest single process held 2.4 GiB. In the run with turns, formal ended after 16 min 26 s, test after 21 min 59 and coverage after 32 min 54, and the last register test ended 6 minutes before the last top-level run. The CPU seconds of the checks, 29 and 32 minutes of 8 cores in the two runs, put the floor of ``.ci/run`` at about the half hour, because every run of the simulator also keeps helper threads busy, and half of them went into the top-level and register runs in Verilator (4,682 and 2,315 s of run time), where a register test takes 2 to 4 minutes against 26 seconds in the simulator. In the run with the buffer ECC, formal ended after 8 min 4 s, test after 25 min 14 and coverage after 39 min 23. It ran 250 runs in each simulator, 36 mutation rows and six proof tasks, where the run before the ECC had 214, 30 and five.
