@@ -299,8 +299,8 @@ module gdk_buffer
 
   // POP AND DISCARD COUNTS
   // The packet starts of each module below every offset of the response are
-  // counted from the registered response with voted tags and start bits, so the
-  // pop count that arrives late from the formatter only selects one of them.
+  // counted from the voted tags and start bits of the registered response, so
+  // the pop count that arrives late from the formatter only selects one of them.
   logic [LaneCountW-1:0]                                pop_count;
   logic [MaxModules-1:0][MaxOutLanes:0][LaneCountW-1:0] starts_below;
   logic [MaxModules-1:0][     OccW-1:0]                 popped_packets;
@@ -312,8 +312,7 @@ module gdk_buffer
     for (int m = 0; m < MaxModules; m++) begin
       logic [MaxOutLanes-1:0] module_starts;
       for (int offset = 0; offset < MaxOutLanes; offset++) begin
-        module_starts[offset] = vote_sop(rd_rsp.entry[offset]) &&
-            vote_module(rd_rsp.entry[offset]) == ModuleW'(m);
+        module_starts[offset] = rd_rsp.start[offset] && rd_rsp.tag[offset] == ModuleW'(m);
       end
       for (int limit = 0; limit <= MaxOutLanes; limit++) begin
         starts_below[m][limit] = '0;
@@ -444,9 +443,16 @@ module gdk_buffer
       rd_rsp.after_start <= after_start;
       for (int offset = 0; offset < MaxOutLanes; offset++) begin
         if (offset < ReadWords) begin
-          rd_rsp.entry[offset] <= head_entry[offset];
+          rd_rsp.start[offset]      <= vote_sop(head_entry[offset]);
+          rd_rsp.tag[offset]        <= vote_module(head_entry[offset]);
+          rd_rsp.outvoted[offset]   <= copies_differ(head_entry[offset]);
+          rd_rsp.code[offset].check <= head_entry[offset].check;
+          rd_rsp.code[offset].data  <= head_entry[offset].data;
         end else begin
-          rd_rsp.entry[offset] <= '0;
+          rd_rsp.start[offset]    <= 1'b0;
+          rd_rsp.tag[offset]      <= '0;
+          rd_rsp.outvoted[offset] <= 1'b0;
+          rd_rsp.code[offset]     <= '0;
         end
       end
       for (int m = 0; m < MaxModules; m++) begin

@@ -87,20 +87,22 @@ module gdk_outfmt
   end
 
   // VOTED TAGS AND START BITS
-  // The response is zero beyond the visible words, so no start is gated by
-  // the visible count, which keeps that count off the start path.
+  // The buffer votes the copies before its response register, and the response
+  // is zero beyond the visible words, so the take starts from flops and no start
+  // is gated by the visible count.
   logic [MaxOutLanes-1:0]              visible;
   logic [MaxOutLanes-1:0]              start;
   logic [MaxOutLanes-1:0][ModuleW-1:0] tag;
   logic [MaxOutLanes-1:0]              outvoted;  // copies not all equal
   logic [MaxOutLanes-1:0]              start_before;  // a visible start at a lower offset
 
+  assign start    = rd_rsp.start;
+  assign tag      = rd_rsp.tag;
+  assign outvoted = rd_rsp.outvoted;
+
   always_comb begin
     for (int offset = 0; offset < MaxOutLanes; offset++) begin
-      visible[offset]  = LaneCountW'(offset) < rd_rsp.avail;
-      start[offset]    = vote_sop(rd_rsp.entry[offset]);
-      tag[offset]      = vote_module(rd_rsp.entry[offset]);
-      outvoted[offset] = copies_differ(rd_rsp.entry[offset]);
+      visible[offset] = LaneCountW'(offset) < rd_rsp.avail;
     end
     for (int offset = 0; offset < MaxOutLanes; offset++) begin
       start_before[offset] = (start & ((MaxOutLanes'(1) << offset) - 1'b1)) != '0;
@@ -114,8 +116,8 @@ module gdk_outfmt
 
   for (genvar offset = 0; offset < MaxOutLanes; offset++) begin : g_decode
     gdk_ecc_dec u_decode (
-        .data          (rd_rsp.entry[offset].data),
-        .check         (rd_rsp.entry[offset].check),
+        .data          (rd_rsp.code[offset].data),
+        .check         (rd_rsp.code[offset].check),
         .corrected_data(data[offset]),
         .corrected     (corrected[offset]),
         .uncorrectable (uncorrectable[offset])
@@ -414,8 +416,8 @@ module gdk_outfmt
   always_comb begin
     tagged_words = '0;
     for (int offset = 0; offset < int'(take); offset++) begin
-      if (int'(vote_module(rd_rsp.entry[offset])) < MaxModules) begin
-        tagged_words[vote_module(rd_rsp.entry[offset])]++;
+      if (int'(rd_rsp.tag[offset]) < MaxModules) begin
+        tagged_words[rd_rsp.tag[offset]]++;
       end
     end
   end

@@ -417,11 +417,22 @@ package gdk_pkg;
     logic [LaneCountW-1:0] count;  // words to pop from the head
   } gdk_buf_rd_req_t;
 
+  // Data and check bits of an entry, as stored
   typedef struct packed {
-    logic [LaneCountW-1:0] avail;  // visible words at the head, up to 12
-    logic after_start;  // word after the window starts a packet or is none
-    gdk_buf_entry_t [MaxOutLanes-1:0] entry;  // as stored, not yet decoded or voted
-    logic [MaxModules-1:0][OccW-1:0] dropped;  // packets dropped by a discard, pulse
+    logic [CheckW-1:0] check;
+    logic [WordW-1:0]  data;
+  } gdk_buf_code_t;
+
+  // The copies are voted once, before the response register, and every reader
+  // takes the voted start bits and tags.
+  typedef struct packed {
+    logic [LaneCountW-1:0]               avail;        // visible words at the head, up to 12
+    logic                                after_start;  // word after the window starts a packet or is none
+    logic [MaxOutLanes-1:0]              start;        // voted start bits, zero past the visible words
+    logic [MaxOutLanes-1:0][ModuleW-1:0] tag;          // voted module tags
+    logic [MaxOutLanes-1:0]              outvoted;     // copies of the entry not all equal
+    gdk_buf_code_t [MaxOutLanes-1:0]     code;         // not yet decoded
+    logic [MaxModules-1:0][OccW-1:0]     dropped;      // packets dropped by a discard, pulse
   } gdk_buf_rd_rsp_t;
 
   typedef struct packed {

@@ -152,7 +152,7 @@ module gdk_bufpath_check
       popped[m] = '0;
       for (int offset = 0; offset < MaxOutLanes; offset++) begin
         if (rd_req.valid && LaneCountW'(offset) < rd_req.count
-            && vote_module(rd_rsp.entry[offset]) == ModuleW'(m)) begin
+            && rd_rsp.tag[offset] == ModuleW'(m)) begin
           popped[m] = popped[m] + 1'b1;
         end
       end
@@ -321,13 +321,17 @@ module gdk_bufpath_check
   // Data of the watched word as the formatter sends it
   // The proof harness flips only copies of tags and start bits, so the proof
   // compares the stored data and keeps the decoder out of the checker.
-  gdk_buf_entry_t watch_entry;
+  gdk_buf_code_t watch_entry;
+  logic [ModuleW-1:0] watch_tag;  // voted by the buffer
+  logic watch_sop;
   logic [WordW-1:0] watch_read;
   logic watch_readable;  // no uncorrectable syndrome at its pop
   logic watch_damaged;  // taken with an uncorrectable syndrome
   logic [WordW-1:0] watch_stored;  // its data as stored, sent in that case
 
-  assign watch_entry = rd_rsp.entry[ahead];
+  assign watch_entry = rd_rsp.code[ahead];
+  assign watch_tag   = rd_rsp.tag[ahead];
+  assign watch_sop   = rd_rsp.start[ahead];
 
 `ifdef FORMAL
   assign watch_read = watch_entry.data;
@@ -419,8 +423,8 @@ module gdk_bufpath_check
   if (PROVE[4]) begin : g_order
     a_watch_popped :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !take_now || (watch_read == watch_word && vote_module(watch_entry) == watch_module
-            && vote_sop(watch_entry) == watch_start));
+        !take_now || (watch_read == watch_word && watch_tag == watch_module
+            && watch_sop == watch_start));
     a_watch_output :
     assert property (@(posedge clk) disable iff (!rst_n)
         !(watching && on_output) || (out_strobe && out_word[watch_lane] == watch_word));
@@ -469,7 +473,7 @@ module gdk_bufpath_check
   a_watch_popped :
   assert property (@(posedge clk) disable iff (!rst_n)
       take_now |-> (!watch_readable || watch_read == watch_word)
-      && vote_module(watch_entry) == watch_module && vote_sop(watch_entry) == watch_start);
+      && watch_tag == watch_module && watch_sop == watch_start);
   a_watch_output :
   assert property (@(posedge clk) disable iff (!rst_n)
       take_now |=> out_strobe

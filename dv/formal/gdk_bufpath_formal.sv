@@ -348,10 +348,11 @@ module gdk_bufpath_formal
     for (int offset = 0; offset < CFG.out_lanes; offset++) begin
       gdk_buf_entry_t entry;
       entry = slot_word[address_t'(head_address + address_t'(offset))];
-      if (offset < int'(rd_rsp.avail) && (rd_rsp.entry[offset].sop != entry.sop
-          || rd_rsp.entry[offset].mod != entry.mod
-          || rd_rsp.entry[offset].check != entry.check
-          || (rd_rsp.entry[offset].data & WordMask) != (entry.data & WordMask))) begin
+      if (offset < int'(rd_rsp.avail) && (rd_rsp.start[offset] != vote_sop(entry)
+          || rd_rsp.tag[offset] != vote_module(entry)
+          || rd_rsp.outvoted[offset] != copies_differ(entry)
+          || rd_rsp.code[offset].check != entry.check
+          || (rd_rsp.code[offset].data & WordMask) != (entry.data & WordMask))) begin
         window_ok = 1'b0;
       end
     end

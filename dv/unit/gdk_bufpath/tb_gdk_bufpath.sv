@@ -664,6 +664,15 @@ module tb_gdk_bufpath;
   endtask
 
   // PROOF BUILD SMOKE TEST
+  // Response offset against a word written once, with equal copies
+  function automatic bit read_as(gdk_buf_rd_rsp_t rsp, int offset, bit [31:0] data, int module_id,
+                                 bit sop);
+    bit [47:0] entry;
+    entry = encode(data, module_id, sop);
+    return rsp.code[offset] == entry[38:0] && rsp.start[offset] == sop
+        && rsp.tag[offset] == 2'(module_id) && !rsp.outvoted[offset];
+  endfunction
+
   task automatic run_proof();
     proof_ctrl = '0;
     proof_ctrl.enable = 3'b011;
@@ -697,8 +706,8 @@ module tb_gdk_bufpath;
     @(negedge clk);
     check(proof_rd_rsp.avail == 4'd6, "proof build: six words not visible");
     for (int index = 0; index < 6; index++) begin
-      check(proof_rd_rsp.entry[index] == encode(32'hA000 + index, 1, index == 0), $sformatf(
-            "proof build: entry %0d read as %h", index, proof_rd_rsp.entry[index]));
+      check(read_as(proof_rd_rsp, index, 32'hA000 + index, 1, index == 0), $sformatf(
+            "proof build: entry %0d read as %h", index, proof_rd_rsp.code[index]));
     end
     proof_rd_req.valid = 1'b1;
     proof_rd_req.count = 4'd4;
@@ -706,8 +715,8 @@ module tb_gdk_bufpath;
     proof_rd_req = '0;
     @(negedge clk);
     check(proof_rd_rsp.avail == 4'd2, "proof build: two words left");
-    check(proof_rd_rsp.entry[0] == encode(32'hA004, 1, 0) && proof_rd_rsp.entry[1] == encode(
-          32'hA005, 1, 0), "proof build: wrong tail words");
+    check(read_as(proof_rd_rsp, 0, 32'hA004, 1, 0) && read_as(proof_rd_rsp, 1, 32'hA005, 1, 0),
+          "proof build: wrong tail words");
   endtask
 
   // LIMIT RULE
