@@ -385,11 +385,51 @@ module gdk_alloc
     end
   end
 
+  // PENDING ERROR FLAG
+  // A drop leaves the flag pending for the module's next written packet. The
+  // packets granted from the one that took the flag on are counted, and a
+  // buffer reset that discards at least that many packets of the module has
+  // discarded the flagged one, so the flag is pending again. Every discard is
+  // reported by the cycle after the flush, ahead of the next decision, which
+  // therefore starts the count afresh.
+  localparam logic [OccW-1:0] FlagCountMax = '1;  // more packets than the buffer holds
+
+  logic [MaxModules-1:0][OccW-1:0] flag_behind;  // 0 while no flagged packet can be discarded
+  logic [MaxModules-1:0][OccW-1:0] flag_left;
+  logic [MaxModules-1:0][OccW-1:0] flag_next;
+  logic [MaxModules-1:0]           flag_discarded;
+  logic                            flag_stale;  // counts from before a buffer reset
+
+  always_comb begin
+    for (int m = 0; m < MaxModules; m++) begin
+      logic [OccW-1:0] base;
+      flag_discarded[m] = flag_behind[m] != '0 && drain.discarded[m] >= flag_behind[m];
+      flag_left[m] = (drain.discarded[m] >= flag_behind[m]) ? '0 :
+          flag_behind[m] - drain.discarded[m];
+      base = (decide && flag_stale) ? '0 : flag_left[m];
+      if (grant_write[m] && error_pending[m]) begin
+        flag_next[m] = OccW'(1);
+      end else if (grant_write[m] && base != '0 && base != FlagCountMax) begin
+        flag_next[m] = base + 1'b1;
+      end else begin
+        flag_next[m] = base;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       error_pending <= '0;
+      flag_behind   <= '0;
+      flag_stale    <= 1'b0;
     end else begin
-      error_pending <= (error_pending & ~grant_write) | grant_drop;
+      error_pending <= (error_pending & ~grant_write) | grant_drop | flag_discarded;
+      flag_behind   <= flag_next;
+      if (flush) begin
+        flag_stale <= 1'b1;
+      end else if (decide) begin
+        flag_stale <= 1'b0;
+      end
     end
   end
 
@@ -492,6 +532,10 @@ module gdk_alloc
   assert property (@(posedge clk) disable iff (!rst_n) buffer_apply |-> flush);
 
   assert property (@(posedge clk) disable iff (!rst_n) tick.buffer_reset |-> flush);
+
+  // Discards are reported during a flush or in the cycle after it, never with a decision
+  assert property (@(posedge clk) disable iff (!rst_n) drain.discarded != '0 |-> !decide);
+  assert property (@(posedge clk) disable iff (!rst_n) drain.discarded != '0 |-> flag_stale || flush);
 
   // With C >= H and sum(R) + E * H <= T at the lane count in use, no packet is dropped.
   logic config_valid;

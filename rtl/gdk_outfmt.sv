@@ -341,6 +341,7 @@ module gdk_outfmt
       status.uncorrectable <= compose ? row_uncorrectable : '0;
       for (int m = 0; m < MaxModules; m++) begin
         status.discarded[m] <= rd_rsp.dropped[m];
+        drain.discarded[m]  <= rd_rsp.dropped[m];
       end
       if (compose) begin
         out_word    <= row_word;

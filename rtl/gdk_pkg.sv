@@ -438,6 +438,7 @@ package gdk_pkg;
   typedef struct packed {
     logic                                  valid;
     logic [MaxModules-1:0][LaneCountW-1:0] words;
+    logic [MaxModules-1:0][OccW-1:0]       discarded;  // packets discarded by a buffer reset, pulse
   } gdk_drain_t;
 
   typedef struct packed {
