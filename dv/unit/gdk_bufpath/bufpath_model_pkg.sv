@@ -31,6 +31,8 @@ package bufpath_model_pkg;
     bit        error;
     int        count;
     bit [31:0] word[$];
+    bit        discarded;  // by a buffer reset, from the buffer or as a late write group
+    int        first_row;  // row that carried its first word, -1 if none
   } packet_t;
 
   typedef enum {
@@ -208,6 +210,7 @@ package bufpath_model_pkg;
     int                 occupancy                                                        [3];
     int                 start;
     bit                 error_pending                                                    [3];
+    int                 rearmed                                                          [3];
     entry_t             queue                                                            [$];
     model_mode_e        mode;
 
@@ -245,6 +248,7 @@ package bufpath_model_pkg;
         peak_occupancy[m] = 0;
         occupancy[m] = 0;
         error_pending[m] = 0;
+        rearmed[m] = 0;
         discarded_packets[m] = 0;
         accepted[m] = 0;
         truncated[m] = 0;
@@ -339,6 +343,28 @@ package bufpath_model_pkg;
       decision[crossing] = result;
     endfunction
 
+    // A discarded packet that carried the error flag of a drop leaves the flag
+    // pending for the module's next written packet. Every buffered packet goes
+    // whole, because the finish has sent the one on the wire.
+    function void discard_packets();
+      int last;
+      last = -1;
+      foreach (queue[index]) begin
+        int packet_index;
+        packet_index = queue[index].packet_index;
+        if (packet_index != last) begin
+          packet_t packet;
+          last = packet_index;
+          sent[packet_index].discarded = 1;
+          packet = sent[packet_index];
+          if (packet.error) begin
+            error_pending[packet.module_id] = 1;
+            rearmed[packet.module_id]++;
+          end
+        end
+      end
+    endfunction
+
     // Injection acting on a write group, group 1 being the packet of module 2
     function void inject(int crossing, int group, int index, bit [47:0] mask);
       injection_t record;
@@ -375,6 +401,7 @@ package bufpath_model_pkg;
             packet.word[index] = entry.word;
             queue.push_back(entry);
           end
+          packet.first_row = -1;
           sent.push_back(packet);
         end
       end
@@ -425,6 +452,7 @@ package bufpath_model_pkg;
           foreach (queue[index]) begin
             if (queue[index].sop) discarded_packets[queue[index].module_id]++;
           end
+          discard_packets();
           queue.delete();
           switch_row.push_back(row);
         end
@@ -458,7 +486,10 @@ package bufpath_model_pkg;
         for (int index = 0; index < take; index++) begin
           entry_t entry;
           entry = queue.pop_front();
-          if (entry.sop) emitted.push_back(sent[entry.packet_index]);
+          if (entry.sop) begin
+            sent[entry.packet_index].first_row = row;
+            emitted.push_back(sent[entry.packet_index]);
+          end
           if (entry.sop && start_lane == 0) start_lane = index + (status ? 1 : 0);
           words[index+(status?1 : 0)] = entry.word;
           drain[entry.module_id]++;
