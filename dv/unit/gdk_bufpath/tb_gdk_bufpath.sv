@@ -153,6 +153,27 @@ module tb_gdk_bufpath;
   bit shadow_written[];  // by buffer address
   bit [47:0] shadow_entry[];
 
+  // FLAG AT A DISCARD
+  // One case per reset offset: a drop of flag_module, its next packet granted
+  // with the error flag, then a buffer reset that discards that packet, or in
+  // the last case just misses it.
+  typedef struct {
+    int drop;        // crossing of the first drop
+    int grant;       // crossing of the flagged packet
+    int carry_row;   // row that would carry its first word without the reset
+    int reset_row;   // row B
+    int switch_row;
+    bit discard;     // reset row not after the carry row
+  } flag_case_t;
+
+  localparam int PlanRows = 160;  // rows looked ahead by the planning model
+  localparam int TailRows = 16;
+  localparam int MaxOffsets = 64;
+
+  int         flag_module;
+  row_input_t planned_row [$];
+  flag_case_t flag_case   [$];
+
   // STALE ENTRY
   // The write port also stores entries past the last word of a write group, and
   // an empty group stores one with its start bit set at the write address. So
@@ -386,6 +407,10 @@ module tb_gdk_bufpath;
       if (test_name == "finish_window") begin
         schedule_finish(row, entry);
         if (row == finish_row) written_at_reset = words_written;
+      end
+      if (planned_row.size() != 0) begin
+        entry = '{default: '0};
+        if (row < planned_row.size()) entry = planned_row[row];
       end
       if (reset_every != 0 && row == next_reset && row < launch_rows) begin
         entry.buffer_reset = 1'b1;
@@ -719,6 +744,200 @@ module tb_gdk_bufpath;
           "proof build: wrong tail words");
   endtask
 
+  // FLAG AT A DISCARD, PLAN
+  // At one lane the module is enabled alone with room for one full packet and
+  // two truncated ones, so its fourth packet drops before a word has drained.
+  // At more lanes it is truncated at a cap of 2 behind the saturated packets of
+  // the other modules, which also delay its words.
+  function automatic settings_t flag_settings(int lanes, int m);
+    settings_t settings;
+    if (lanes == 1) begin
+      return make_settings(1, 3'b001 << m, packet_length(CFG.cells, 1'b0) + 2, 0);
+    end
+    settings = make_settings(lanes, 3'((1 << CFG.modules) - 1), 150, 40);
+    settings.reservation[m] = 0;
+    settings.cap[m] = 2;
+    return settings;
+  endfunction
+
+  function automatic row_input_t plan_entry(bit launched, settings_t settings);
+    row_input_t entry;
+    entry = '{default: '0};
+    entry.launched = launched;
+    entry.staged = settings;
+    if (launched) entry.count = '{CFG.cells, CFG.cells, CFG.cells};
+    return entry;
+  endfunction
+
+  function automatic bufpath_model plan_model(settings_t settings, row_input_t rows[$]);
+    bufpath_model model;
+    model = new(CFG.depth, CFG.out_lanes, CFG.modules, settings);
+    model.run(rows);
+    return model;
+  endfunction
+
+  function automatic int find_packet(bufpath_model model, int crossing, int m);
+    foreach (model.sent[index]) begin
+      if (model.sent[index].crossing == crossing && model.sent[index].module_id == m) return index;
+    end
+    return -1;
+  endfunction
+
+  // Each case starts at the chip reset or at the switch of the case before. The
+  // model finds the drop and the flagged grant under saturated packets, then the
+  // row that would carry that packet when no crossing follows. Rows between the
+  // grant and row B - 1 launch nothing, so the module can not drop again, and the
+  // rows from B - 1 to the switch launch crossings that are flushed.
+  task automatic plan_flag_discard(settings_t settings);
+    row_input_t   rows      [$];
+    bufpath_model model;
+    int           first_row;
+    int           offset;
+    bit           done;
+
+    first_row = 0;
+    offset = 0;
+    done = 0;
+    while (!done) begin
+      flag_case_t flag;
+      int packet_index;
+
+      if (offset > MaxOffsets)
+        $fatal(1, "flag_discard: every reset up to offset %0d discarded", MaxOffsets);
+
+      // drop and flagged grant
+      rows = planned_row;
+      repeat (PlanRows) rows.push_back(plan_entry(1'b1, settings));
+      model = plan_model(settings, rows);
+      flag.drop = -1;
+      flag.grant = -1;
+      for (int row = first_row; row + 1 < rows.size() && flag.grant < 0; row++) begin
+        if (model.decision.exists(row)) begin
+          if (flag.drop < 0 && model.decision[row].drop[flag_module]) flag.drop = row;
+          else if (flag.drop >= 0 && model.decision[row].write[flag_module]) flag.grant = row;
+        end
+      end
+      if (flag.grant < 0) $fatal(1, "flag_discard: no grant after a drop from row %0d", first_row);
+      while (rows.size() > flag.grant + 1) void'(rows.pop_back());
+      planned_row = rows;
+
+      // carrying row without a reset
+      repeat (PlanRows) rows.push_back(plan_entry(1'b0, settings));
+      model = plan_model(settings, rows);
+      packet_index = find_packet(model, flag.grant, flag_module);
+      if (packet_index < 0 || model.sent[packet_index].first_row < 0)
+        $fatal(1, "flag_discard: packet of crossing %0d never carried", flag.grant);
+      flag.carry_row = model.sent[packet_index].first_row;
+
+      // reset at row B, switch
+      flag.reset_row = flag.grant + 2 + offset;
+      flag.discard = flag.reset_row <= flag.carry_row;
+      rows = planned_row;
+      while (rows.size() < flag.reset_row - 1) rows.push_back(plan_entry(1'b0, settings));
+      repeat (PlanRows) rows.push_back(plan_entry(1'b1, settings));
+      rows[flag.reset_row].buffer_reset = 1'b1;
+      model = plan_model(settings, rows);
+      flag.switch_row = -1;
+      foreach (model.switch_row[index]) begin
+        if (flag.switch_row < 0 && model.switch_row[index] > flag.reset_row)
+          flag.switch_row = model.switch_row[index];
+      end
+      if (flag.switch_row < 0) $fatal(1, "flag_discard: no switch after row %0d", flag.reset_row);
+      while (rows.size() > flag.switch_row) void'(rows.pop_back());
+      planned_row = rows;
+
+      flag_case.push_back(flag);
+      first_row = flag.switch_row;
+      done = !flag.discard;
+      offset++;
+    end
+    repeat (TailRows) planned_row.push_back(plan_entry(1'b1, settings));
+  endtask
+
+  // FLAG AT A DISCARD, CHECK
+  // Each case must have happened as planned. The module's next written packet
+  // carries the flag when the flagged packet was discarded, and only then. No
+  // drop may come between, or the flag would not tell the discard apart.
+  task automatic check_flag_cases(bufpath_model model);
+    int m;
+    m = flag_module;
+    check(flag_case.size() >= 3, $sformatf("%0d reset offsets", flag_case.size()));
+    foreach (flag_case[index]) begin
+      flag_case_t flag;
+      int         packet_index;
+      int         next;
+      bit         flagged;
+      bit         dropped;
+      bit         seen;
+      string      name;
+
+      flag = flag_case[index];
+      name = $sformatf("offset %0d (grant %0d, reset row %0d)", index, flag.grant, flag.reset_row);
+      check(flag.discard == (index + 1 < flag_case.size()), $sformatf(
+            "%s: discard %b in the sweep", name, flag.discard));
+      check(model.decision.exists(flag.drop) && model.decision[flag.drop].drop[m], $sformatf(
+            "%s: no drop in crossing %0d", name, flag.drop));
+      flagged = 0;
+      if (model.decision.exists(flag.grant)) begin
+        flagged = model.decision[flag.grant].write[m] && model.decision[flag.grant].error[m];
+      end
+      check(flagged, $sformatf("%s: packet not granted with the flag", name));
+      check(observed_decision.exists(flag.grant) && observed_decision[flag.grant].error[m],
+            $sformatf("%s: design granted the packet without the flag", name));
+
+      packet_index = find_packet(model, flag.grant, m);
+      check(packet_index >= 0, $sformatf("%s: flagged packet not written", name));
+      if (packet_index >= 0) begin
+        check(model.sent[packet_index].discarded == flag.discard, $sformatf(
+              "%s: flagged packet discarded %b, expected %b",
+              name,
+              model.sent[packet_index].discarded,
+              flag.discard
+              ));
+        if (!flag.discard) begin
+          check(model.sent[packet_index].first_row == flag.carry_row, $sformatf(
+                "%s: flagged packet carried in row %0d, planned row %0d",
+                name,
+                model.sent[packet_index].first_row,
+                flag.carry_row
+                ));
+        end
+      end
+
+      next = -1;
+      dropped = 0;
+      for (int row = flag.grant + 1; row < launch_rows && next < 0; row++) begin
+        if (model.decision.exists(row)) begin
+          if (model.decision[row].drop[m]) dropped = 1;
+          if (model.decision[row].write[m]) next = row;
+        end
+      end
+      check(!dropped, $sformatf("%s: module %0d dropped again before its next packet", name, m));
+      check(next >= flag.switch_row, $sformatf(
+            "%s: next packet in crossing %0d, before the switch in row %0d",
+            name,
+            next,
+            flag.switch_row
+            ));
+      if (next >= 0) begin
+        check(model.decision[next].error[m] == flag.discard, $sformatf(
+              "%s: model flag %b on the next packet", name, model.decision[next].error[m]));
+        seen = observed_decision.exists(next) && observed_decision[next].error[m];
+        check(seen == flag.discard, $sformatf(
+              "%s: next packet of module %0d (crossing %0d) has error flag %b, expected %b",
+              name,
+              m,
+              next,
+              seen,
+              flag.discard
+              ));
+      end
+      $display("%s: drop %0d, carry row %0d, switch %0d, %s, next packet %0d flag %b", name,
+               flag.drop, flag.carry_row, flag.switch_row, flag.discard ? "discarded" : "sent",
+               next, seen);
+    end
+  endtask
+
   // LIMIT RULE
   // The package function behind ConfigError bits 0 and 1 against the model, at the
   // setting of the run, at the largest valid reservations and one word past the rule.
@@ -924,6 +1143,7 @@ module tb_gdk_bufpath;
       check(model.finished_packets == 1, "the buffer reset did not meet the packet on the wire");
       check_finish_window(clamp_lanes(first_settings.lanes, CFG.out_lanes));
     end
+    if (test_name == "flag_discard") check_flag_cases(model);
     if (test_name == "hot") begin
       check(model.truncated[1] == 0 && model.truncated[2] == 0,
             "module inside its reservation was truncated");
@@ -947,6 +1167,7 @@ module tb_gdk_bufpath;
              model.truncated, model.dropped, model.flushed, model.discarded_packets);
     $display("injections %0d, words corrected %0d, uncorrectable %0d", injected.num(),
              model.corrected, model.uncorrectable);
+    $display("error flags left pending by a discard %p", model.rearmed);
   endtask
 
   function automatic bit same_words(packet_t seen, packet_t expected);
@@ -1165,6 +1386,14 @@ module tb_gdk_bufpath;
         end
         if (short_count < 0) $fatal(1, "no packet of %0d words", slots - carried);
         crossings = finish_switch + 10;
+      end
+      "flag_discard": begin
+        int lanes;
+        if (!$value$plusargs("LANES=%d", lanes)) lanes = CFG.out_lanes;
+        if (!$value$plusargs("MODULE=%d", flag_module)) flag_module = CFG.modules - 1;
+        first = flag_settings(lanes, flag_module);
+        plan_flag_discard(first);
+        crossings = planned_row.size();
       end
       "proof":   crossings = 200;
       default:   $fatal(1, "unknown test %s", test_name);
