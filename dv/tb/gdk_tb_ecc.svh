@@ -1,49 +1,25 @@
-typedef enum int {
-  ECC_CLEAN,
-  ECC_CORRECTED,
-  ECC_UNCORRECTABLE
-} gdk_tb_ecc_e;
+`include "gdk_tb_secded.svh"
 
-// Buffer entry code, written out from the column table of the specification
+// Buffer entry, the code word of its data with three copies of its module tag and start bit
 class gdk_tb_ecc;
 
-  static bit [6:0] column[32] = '{
-      7'h07, 7'h0B, 7'h0D, 7'h0E, 7'h13, 7'h15, 7'h16, 7'h19,
-      7'h1A, 7'h1C, 7'h23, 7'h25, 7'h26, 7'h29, 7'h2A, 7'h2C,
-      7'h31, 7'h32, 7'h34, 7'h38, 7'h43, 7'h45, 7'h46, 7'h49,
-      7'h4A, 7'h4C, 7'h51, 7'h52, 7'h54, 7'h58, 7'h61, 7'h62
-  };
-
-  static function bit [6:0] check_bits(bit [31:0] data);
-    bit [6:0] check = '0;
-    for (int j = 0; j < 32; j++) if (data[j]) check ^= column[j];
-    return check;
-  endfunction
-
   static function bit [47:0] encode(bit [31:0] data, bit [1:0] module_index, bit start);
-    return {{3{start}}, {3{module_index}}, check_bits(data), data};
+    return {{3{start}}, {3{module_index}}, gdk_tb_secded::encode(data)};
   endfunction
 
   // Data sent, voted copies and the event of one read entry
   static function gdk_tb_ecc_e decode(bit [47:0] entry, output bit [31:0] data,
                                       output bit [1:0] module_index, output bit start);
-    bit [6:0] syndrome = check_bits(entry[31:0]) ^ entry[38:32];
+    gdk_tb_ecc_e code_event;
     bit [2:0] starts = entry[47:45];
     bit [1:0] tags[3] = '{entry[40:39], entry[42:41], entry[44:43]};
     bit differ = !(starts == 3'b000 || starts == 3'b111) || tags[0] != tags[1] ||
         tags[0] != tags[2];
-    data = entry[31:0];
+    code_event = gdk_tb_secded::decode(entry[38:0], data);
     start = (starts[0] & starts[1]) | (starts[0] & starts[2]) | (starts[1] & starts[2]);
     module_index = (tags[0] & tags[1]) | (tags[0] & tags[2]) | (tags[1] & tags[2]);
-    if (syndrome == 0) return differ ? ECC_CORRECTED : ECC_CLEAN;
-    if ($countones(syndrome) == 1) return ECC_CORRECTED;
-    for (int j = 0; j < 32; j++) begin
-      if (syndrome == column[j]) begin
-        data[j] = ~data[j];
-        return ECC_CORRECTED;
-      end
-    end
-    return ECC_UNCORRECTABLE;
+    if (code_event == ECC_CLEAN && differ) return ECC_CORRECTED;
+    return code_event;
   endfunction
 
   // Bits an EccInject value flips

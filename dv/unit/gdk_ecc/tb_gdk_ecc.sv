@@ -17,91 +17,34 @@ module tb_gdk_ecc;
   } outcome_t;
 
   // REFERENCE CODE
-  class secded_reference;
-    logic [CheckW-1:0] column[WordW];
+  `include "gdk_tb_secded.svh"
 
-    function new();
-      // verilog_format: off
-      column = '{
-          7'h07, 7'h0B, 7'h0D, 7'h0E, 7'h13, 7'h15, 7'h16, 7'h19,
-          7'h1A, 7'h1C, 7'h23, 7'h25, 7'h26, 7'h29, 7'h2A, 7'h2C,
-          7'h31, 7'h32, 7'h34, 7'h38, 7'h43, 7'h45, 7'h46, 7'h49,
-          7'h4A, 7'h4C, 7'h51, 7'h52, 7'h54, 7'h58, 7'h61, 7'h62
-      };
-      // verilog_format: on
-    endfunction
+  function automatic outcome_t reference_outcome(input code_word_t stored);
+    logic [WordW-1:0] sent;
+    gdk_tb_ecc_e code_event;
+    code_event = gdk_tb_secded::decode(stored, sent);
+    return '{sent, code_event == ECC_CORRECTED, code_event == ECC_UNCORRECTABLE};
+  endfunction
 
-    // The table must list the weight-three values in ascending order.
-    function bit columns_consistent();
-      int unsigned next;
-      next = 0;
-      for (int unsigned value = 0; value < (1 << CheckW) && next < WordW; value++) begin
-        if ($countones(value) == 3) begin
-          if (column[next] != CheckW'(value)) return 1'b0;
-          next++;
-        end
-      end
-      return next == WordW;
-    endfunction
+  logic        [ WordW-1:0] data;
+  logic        [CheckW-1:0] check;
+  logic        [ WordW-1:0] corrected_data;
+  logic                     corrected;
+  logic                     uncorrectable;
 
-    function logic [CheckW-1:0] check_bits(logic [WordW-1:0] data);
-      logic [CheckW-1:0] check;
-      check = '0;
-      for (int j = 0; j < WordW; j++) begin
-        if (data[j]) check ^= column[j];
-      end
-      return check;
-    endfunction
-
-    function code_word_t encode(logic [WordW-1:0] data);
-      return {check_bits(data), data};
-    endfunction
-
-    // Decode by the syndrome table
-    function outcome_t decode(code_word_t stored);
-      outcome_t result;
-      logic [CheckW-1:0] syndrome;
-      syndrome = check_bits(stored[WordW-1:0]) ^ stored[CodeBits-1:WordW];
-      result.data = stored[WordW-1:0];
-      result.corrected = 1'b0;
-      result.uncorrectable = 1'b0;
-      if (syndrome == '0) return result;
-      if ($countones(syndrome) == 1) begin
-        result.corrected = 1'b1;
-        return result;
-      end
-      for (int j = 0; j < WordW; j++) begin
-        if (syndrome == column[j]) begin
-          result.data[j]   = ~result.data[j];
-          result.corrected = 1'b1;
-          return result;
-        end
-      end
-      result.uncorrectable = 1'b1;
-      return result;
-    endfunction
-  endclass
-
-  logic            [ WordW-1:0] data;
-  logic            [CheckW-1:0] check;
-  logic            [ WordW-1:0] corrected_data;
-  logic                         corrected;
-  logic                         uncorrectable;
-
-  secded_reference              reference;
-  string                        test_name;
-  int unsigned                  checks;
-  int unsigned                  errors;
-  int unsigned                  words;
-  int unsigned                  clean_words;
-  int unsigned                  single_flips;
-  int unsigned                  pair_flips;
-  int unsigned                  triple_flips;
-  int unsigned                  triples_corrected;
-  int unsigned                  triples_uncorrectable;
-  int unsigned                  triples_silent;
-  int unsigned                  syndrome_words;
-  int unsigned                  syndrome_hits         [1 << CheckW];
+  string                    test_name;
+  int unsigned              checks;
+  int unsigned              errors;
+  int unsigned              words;
+  int unsigned              clean_words;
+  int unsigned              single_flips;
+  int unsigned              pair_flips;
+  int unsigned              triple_flips;
+  int unsigned              triples_corrected;
+  int unsigned              triples_uncorrectable;
+  int unsigned              triples_silent;
+  int unsigned              syndrome_words;
+  int unsigned              syndrome_hits         [1 << CheckW];
 
   gdk_ecc_dec dut (
       .data          (data),
@@ -153,7 +96,7 @@ module tb_gdk_ecc;
   task automatic check_word(input logic [WordW-1:0] original);
     code_word_t clean;
     logic [CheckW-1:0] design_check;
-    clean = reference.encode(original);
+    clean = gdk_tb_secded::encode(original);
     words++;
 
     design_check = ecc_check_bits(original);
@@ -195,7 +138,7 @@ module tb_gdk_ecc;
   task automatic check_triple(input logic [WordW-1:0] original, input int first, input int second,
                               input int third);
     code_word_t stored;
-    stored = reference.encode(original);
+    stored = gdk_tb_secded::encode(original);
     stored[first] = ~stored[first];
     stored[second] = ~stored[second];
     stored[third] = ~stored[third];
@@ -232,10 +175,10 @@ module tb_gdk_ecc;
   task automatic check_syndromes(input logic [WordW-1:0] original);
     for (int syndrome = 0; syndrome < (1 << CheckW); syndrome++) begin
       code_word_t stored;
-      stored = reference.encode(original);
+      stored = gdk_tb_secded::encode(original);
       stored[CodeBits-1:WordW] ^= CheckW'(syndrome);
       apply(stored);
-      expect_outcome(stored, reference.decode(stored), $sformatf("syndrome %02h", syndrome));
+      expect_outcome(stored, reference_outcome(stored), $sformatf("syndrome %02h", syndrome));
       syndrome_hits[syndrome]++;
     end
     syndrome_words++;
@@ -253,7 +196,6 @@ module tb_gdk_ecc;
   // TESTS
   initial begin
     logic [WordW-1:0] extremes[$];
-    reference = new();
     extreme_words(extremes);
     data  = '0;
     check = '0;
@@ -261,7 +203,7 @@ module tb_gdk_ecc;
       test_name = "random";
     end
 
-    check_that(reference.columns_consistent(),
+    check_that(gdk_tb_secded::columns_consistent(),
                "the column table is not the weight-three values in ascending order");
 
     case (test_name)
