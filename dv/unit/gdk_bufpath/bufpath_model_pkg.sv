@@ -1,5 +1,7 @@
 package bufpath_model_pkg;
 
+  `include "gdk_tb_secded.svh"
+
   // SETTINGS AND RECORDS
   typedef struct {
     bit [2:0] enable;
@@ -35,17 +37,12 @@ package bufpath_model_pkg;
     int        first_row;  // row that carried its first word, -1 if none
   } packet_t;
 
-  typedef enum {
-    ECC_NONE,
-    ECC_CORRECTED,
-    ECC_UNCORRECTABLE
-  } ecc_event_e;
 
   typedef struct {
     bit [31:0]  word;          // as the formatter sends it
     int         module_id;     // voted
     bit         sop;           // voted
-    ecc_event_e ecc_event;
+    gdk_tb_ecc_e ecc_event;
     int         visible_row;
     int         packet_index;
   } entry_t;
@@ -101,27 +98,10 @@ package bufpath_model_pkg;
   endfunction
 
   // BUFFER ENTRY
-  // Columns of data bits 31 down to 0, a byte each
-  localparam bit [31:0][7:0] Column = {
-    64'h6261_5854_5251_4C4A,
-    64'h4946_4543_3834_3231,
-    64'h2C2A_2926_2523_1C1A,
-    64'h1916_1513_0E0D_0B07
-  };
-
-  function automatic bit [6:0] check_bits(bit [31:0] data);
-    bit [6:0] check;
-    check = '0;
-    for (int index = 0; index < 32; index++) begin
-      if (data[index]) check ^= Column[index][6:0];
-    end
-    return check;
-  endfunction
-
   function automatic bit [47:0] encode(bit [31:0] data, int module_id, bit sop);
     bit [1:0] tag;
     tag = 2'(module_id);
-    return {sop, sop, sop, tag, tag, tag, check_bits(data), data};
+    return {sop, sop, sop, tag, tag, tag, gdk_tb_secded::encode(data)};
   endfunction
 
   function automatic bit majority(bit a, bit b, bit c);
@@ -131,27 +111,15 @@ package bufpath_model_pkg;
   // Data sent, voted tag and start bit, and the event of a stored entry
   function automatic entry_t read_entry(bit [47:0] stored);
     entry_t       entry;
-    bit     [6:0] syndrome;
     bit           differ;
-    syndrome = check_bits(stored[31:0]) ^ stored[38:32];
-    entry.word = stored[31:0];
-    entry.ecc_event = ECC_NONE;
-    if (syndrome != 0) begin
-      entry.ecc_event = ($countones(syndrome) == 1) ? ECC_CORRECTED : ECC_UNCORRECTABLE;
-      for (int index = 0; index < 32; index++) begin
-        if (syndrome == Column[index][6:0]) begin
-          entry.word[index] = !entry.word[index];
-          entry.ecc_event   = ECC_CORRECTED;
-        end
-      end
-    end
+    entry.ecc_event = gdk_tb_secded::decode(stored[38:0], entry.word);
     entry.module_id = {
       majority(stored[40], stored[42], stored[44]), majority(stored[39], stored[41], stored[43])
     };
     entry.sop = majority(stored[45], stored[46], stored[47]);
     differ = stored[40:39] != stored[42:41] || stored[40:39] != stored[44:43]
         || stored[45] != stored[46] || stored[45] != stored[47];
-    if (entry.ecc_event == ECC_NONE && differ) entry.ecc_event = ECC_CORRECTED;
+    if (entry.ecc_event == ECC_CLEAN && differ) entry.ecc_event = ECC_CORRECTED;
     return entry;
   endfunction
 
