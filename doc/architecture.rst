@@ -113,13 +113,13 @@ Every unit takes its crossing boundary from ``tick.first`` and from nothing else
      - Modules 0 and 1 in ``v + 4`` (packets 0 and 1), module 2 in ``v + 5`` (packet 0). A packet is visible to the reader from the cycle after its write.
    * - ``rd_req``, ``rd_rsp``
      - formatter, buffer
-     - The formatter samples in every ``tick.first`` cycle. The registered response shows in cycle ``x + 1`` the buffer of cycle ``x``, so the row sampled in ``a + 10`` is popped in ``a + 11``.
+     - The formatter samples in every ``tick.first`` cycle. The registered response shows in cycle ``x + 1`` the buffer of cycle ``x``, so the row sampled in ``a + 10`` is popped in ``a + 11``. It carries the voted start bit and module tag of every visible word, a copies-differ bit and the data and check bits as stored.
    * - ``out_word``, ``out_strobe``
      - formatter, pins
      - Two cycles after the sample, in ``a + 12`` for the row sampled in ``a + 10``.
    * - ``drain``
      - formatter, allocator
-     - Words per module of a row, with its ``out_strobe``. A request in cycle ``q`` sees the drains reported up to ``q - 1``.
+     - Words per module of a row, with its ``out_strobe``. A request in cycle ``q`` sees the drains reported up to ``q - 1``. The packets per module that a discard dropped, two cycles after the discard cycle.
    * - ``flush``
      - formatter, allocator
      - Level, from the ``tick.buffer_reset`` cycle to the cycle after the sample of the switch row. The allocator holds the occupancy and the grant start at zero meanwhile.
@@ -222,14 +222,14 @@ We build the banks from flops. A write group holds up to two packets and 42 cons
 
 The packet lengths arrive late in the write cycle, so they only select data that is already in place. Each packet is rotated by the tail's bank from registers, and packet 1 is turned by the length of packet 0 modulo 12 with a one-hot select. The ports of a bank take packet 0 up to the number of its words in that bank and packet 1 after it. That number comes from comparing the length of packet 0 with the group word of each port, which is registered together with the tail. A port is enabled when its word is free at the start of the cycle, from a free-word register kept beside the stored count, and the words behind the group take data that the reader never shows. A write group must therefore fit the words free at the start of its cycle without the words popped in the same cycle. The allocator guarantees this, because it counts a word until the formatter reports it drained, which is after the pop.
 
-The read port returns up to 12 consecutive visible entries from the head, one per bank, as they are stored. A discard drops all stored words and the write group of that cycle at the end of the cycle, leaves the write address where it is, and the next response reports how many unstarted packets of each module were dropped. An injection does not act on a group that arrives in a discard cycle.
+The read port returns up to 12 consecutive visible entries from the head, one per bank. The copies of each tag and start bit are voted on the way into the response register, and the response carries the data and check bits as stored. A discard drops all stored words and the write group of that cycle at the end of the cycle, leaves the write address where it is, and the next response reports how many unstarted packets of each module were dropped. An injection does not act on a group that arrives in a discard cycle.
 
 Buffer ECC
 ~~~~~~~~~~
 
 The code is a Hsiao-style SECDED code over 32 data bits with 7 check bits. Every data column has weight three, so a single error gives an odd syndrome and a double error an even one, and the decoder needs no overall parity bit. The encoders sit on the write side ahead of the rotation, one per word of each of the two packets, so the late packet lengths still only select entries that are already in place. The injection register's flips are applied after that select, at the bank port whose registered group word matches the chosen index, so the mask and the compare come from registers and only the index-against-length term of ``inject_done`` sees the late lengths.
 
-The tags and start bits are not covered by the code, because the formatter forms its read request from them within one cycle (response register, voted start bits and tags, take, pop count back to the buffer) and a syndrome would sit in that loop. They are stored three times and every reader votes them: the formatter's take and drained counts, the finish of a packet at a buffer reset and the buffer's count of dropped packets. The finish follows the voted start bits instead of the count in the packet's first word, so a double error in a count cannot make a flush run on. A finished packet can end at the last word of a read window that fills every lane, and the next word then lies outside the response. Each bank therefore has a second read port on the row after the head's, and the buffer reports the voted start bit of the word after the window with the response, or a start where no word follows (DR-31).
+The tags and start bits are not covered by the code, because the formatter forms its read request from them within one cycle (response register, take, pop count back to the buffer) and a syndrome would sit in that loop. They are stored three times and voted once, before the response register, so the loop starts from flops. Every user takes that one vote: the formatter's take and drained counts, the finish of a packet at a buffer reset, the count of outvoted words and the buffer's counts of popped and dropped packets. An earlier version voted the registered copies in the formatter and again in the buffer, which put the voter into the loop and left it 2.29 ns short of the clock in the netlist of the full design before fan-out repair. The finish follows the voted start bits instead of the count in the packet's first word, so a double error in a count cannot make a flush run on. A finished packet can end at the last word of a read window that fills every lane, and the next word then lies outside the response. Each bank therefore has a second read port on the row after the head's, and the buffer reports the voted start bit of the word after the window with the response, or a start where no word follows (DR-31).
 
 The formatter decodes the taken words between the registered response and the output register, with 12 decoders, so the latency is unchanged. A double error leaves as read. Each word is counted once, in the cycle it is popped, and the counts go to the register file with the formatter's other status pulses. A word sits in the read window for several samples at low lane counts, so counting at the read would count it many times.
 
@@ -279,6 +279,9 @@ Headroom
 
 Gains and thresholds
   Calibration reads the gains in ``a`` and ``a + 1`` and the selector samples all thresholds in ``a + 3``. A threshold commit therefore applies one crossing earlier than a gain commit of the same cycle. The register file holds a gain or threshold commit until a cycle without ``tick.first``, so no crossing sees two values.
+
+Error flag across a buffer reset
+  The allocator clears a module's pending error flag when it grants the packet that carries it, but a buffer reset can still discard that packet. The allocator therefore counts the packets granted to the module from the flagged one on, up to a saturating limit above the buffer's depth. It counts them from its registered response, which keeps the count off the grant chain. The formatter passes on the buffer's count of dropped packets per module, and when a discard drops at least the counted number, the flagged packet was among them and the flag is pending again. No decision is taken during the flush, and every discard is reported by the cycle after it, before the response to the first decision of the new settings, which starts the count afresh. The allocator asserts both.
 
 Staged settings
   ``ConfigError`` is computed from the staged enables, reservations, caps and lane count, and a read returns the staged value. Software can therefore check a setting before the buffer reset that applies it.
