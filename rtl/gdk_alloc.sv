@@ -390,24 +390,19 @@ module gdk_alloc
   // packets granted from the one that took the flag on are counted from the
   // registered response, and a buffer reset that discards at least that many
   // packets of the module has discarded the flagged one, so the flag is pending
-  // again. Every discard is reported by the cycle after the flush, ahead of the
-  // response to the next decision, which starts the count afresh.
+  // again. Once the flagged packet has started, the count stays above the
+  // packets of the module that any later discard can find.
   localparam logic [OccW-1:0] FlagCountMax = '1;  // more packets than the buffer holds
 
   logic [MaxModules-1:0][OccW-1:0] flag_behind;  // 0 while no flagged packet can be discarded
   logic [MaxModules-1:0][OccW-1:0] flag_next;
   logic [MaxModules-1:0]           flag_discarded;
-  logic                            flag_stale;  // counts from before a buffer reset
-  logic                            decided;  // the response is of a decision
 
   always_comb begin
     for (int m = 0; m < MaxModules; m++) begin
       logic [OccW-1:0] left;
       flag_discarded[m] = flag_behind[m] != '0 && drain.discarded[m] >= flag_behind[m];
       left = (drain.discarded[m] >= flag_behind[m]) ? '0 : flag_behind[m] - drain.discarded[m];
-      if (decided && flag_stale) begin
-        left = '0;
-      end
       if (alloc_rsp.write[m] && alloc_rsp.error[m]) begin
         flag_next[m] = OccW'(1);
       end else if (alloc_rsp.write[m] && left != '0 && left != FlagCountMax) begin
@@ -422,17 +417,9 @@ module gdk_alloc
     if (!rst_n) begin
       error_pending <= '0;
       flag_behind   <= '0;
-      flag_stale    <= 1'b0;
-      decided       <= 1'b0;
     end else begin
       error_pending <= (error_pending & ~grant_write) | grant_drop | flag_discarded;
       flag_behind   <= flag_next;
-      decided       <= decide;
-      if (flush) begin
-        flag_stale <= 1'b1;
-      end else if (decided) begin
-        flag_stale <= 1'b0;
-      end
     end
   end
 
@@ -536,9 +523,9 @@ module gdk_alloc
 
   assert property (@(posedge clk) disable iff (!rst_n) tick.buffer_reset |-> flush);
 
-  // Discards are reported during a flush or in the cycle after it, never with a decision
-  assert property (@(posedge clk) disable iff (!rst_n) drain.discarded != '0 |-> !decide && !decided);
-  assert property (@(posedge clk) disable iff (!rst_n) drain.discarded != '0 |-> flag_stale || flush);
+  // Discards are reported after the last grant before the flush and before the first after it
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain.discarded != '0 |-> !decide && alloc_rsp.write == '0);
 
   // With C >= H and sum(R) + E * H <= T at the lane count in use, no packet is dropped.
   logic config_valid;
