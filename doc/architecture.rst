@@ -281,7 +281,7 @@ Gains and thresholds
   Calibration reads the gains in ``a`` and ``a + 1`` and the selector samples all thresholds in ``a + 3``. A threshold commit therefore applies one crossing earlier than a gain commit of the same cycle. The register file holds a gain or threshold commit until a cycle without ``tick.first``, so no crossing sees two values.
 
 Error flag across a buffer reset
-  The allocator clears a module's pending error flag when it grants the packet that carries it, but a buffer reset can still discard that packet. The allocator therefore counts the packets granted to the module from the flagged one on, up to a saturating limit above the buffer's depth. It counts them from its registered response, which keeps the count off the grant chain. The formatter passes on the buffer's count of dropped packets per module, and when a discard drops at least the counted number, the flagged packet was among them and the flag is pending again. No decision is taken during the flush, and every discard is reported by the cycle after it, before the response to the first decision of the new settings, which starts the count afresh. The allocator asserts both.
+  The allocator clears a module's pending error flag when it grants the packet that carries it, but a buffer reset can still discard that packet. The allocator therefore counts the packets granted to the module from the flagged one on, up to a saturating limit above the buffer's depth. It counts them from its registered response, which keeps the count off the grant chain. The formatter passes on the buffer's count of dropped packets per module, and when a discard drops at least the counted number, the flagged packet was among them and the flag is pending again. Once the flagged packet has started, the count is larger than the number of the module's packets that any later discard can find, so a count left over from an earlier reset never sets the flag. No decision is taken during the flush, and every discard is reported by the cycle after it, before the first grant of the new settings could add to the count, which the allocator asserts.
 
 Staged settings
   ``ConfigError`` is computed from the staged enables, reservations, caps and lane count, and a read returns the staged value. Software can therefore check a setting before the buffer reset that applies it.
