@@ -89,6 +89,7 @@ class gdk_tb_allocator;
   string problems[$];
   int unsigned drops[3];
   int unsigned discards[3];
+  int unsigned rearmed[3];  // flags pending again after a reset discarded their packet
   int unsigned peak_total;
 
   function new(gdk_tb_config settings);
@@ -305,7 +306,10 @@ class gdk_tb_allocator;
         if (buffer[i] == finishing) continue;
         buffer[i].discarded = 1'b1;
         discards[buffer[i].module_index]++;
-        if (buffer[i].error_owed) owed[buffer[i].module_index] = 1'b1;
+        if (buffer[i].error_owed) begin
+          owed[buffer[i].module_index] = 1'b1;
+          rearmed[buffer[i].module_index]++;
+        end
       end
       foreach (order[i]) if (!order[i].discarded) kept.push_back(order[i]);
       order = kept;

@@ -818,6 +818,10 @@ class gdk_tb_tests;
       "ecc_single", "ecc_header", "ecc_field", "ecc_armed_idle", "ecc_reset_armed", "ecc_disabled",
           "ecc_same_cycle", "ecc_reset_count", "ecc_flip", "ecc_counters":
       ecc_tests.run(name);
+      "flag_reset": begin
+        gdk_tb_flag_tests flag_tests = new(this);
+        flag_tests.run(name);
+      end
       default: $fatal(1, "unknown test %s", name);
     endcase
     env.drain();
