@@ -3,7 +3,7 @@ module gdk_bufpath_check
   import gdk_pkg::*;
 #(
     parameter gdk_cfg_t CFG = GDK_CFG_DEFAULT,
-    parameter logic [6:0] PROVE = '1  // properties 1 to 7 the proof asserts
+    parameter logic [7:0] PROVE = '1  // properties 1 to 8 the proof asserts
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -227,6 +227,81 @@ module gdk_bufpath_check
     end
   end
 
+  // PENDING ERROR FLAG
+  // A drop leaves the flag owed to the module's next granted packet, which
+  // then carries it. That packet is followed to the pop of its first word by
+  // the count of words ahead of it, and a discard before that pop, or of its
+  // write group, makes the flag owed again.
+  logic   [MaxModules-1:0] dropped;
+  logic   [MaxModules-1:0] flag_owed;
+  logic   [MaxModules-1:0] flag_rearmed;  // owed again after a discard, no drop since
+  logic   [MaxModules-1:0] flag_live;  // carrier granted, neither started nor discarded
+  logic   [MaxModules-1:0] flag_unwritten;  // carrier not yet in a write group
+  tally_t [MaxModules-1:0] flag_before;  // words granted ahead of the carrier, not yet written
+  tally_t [MaxModules-1:0] flag_ahead;  // buffered words ahead of its first word
+  tally_t [MaxModules-1:0] flag_place;  // words ahead of the module's packet in this group
+  logic   [MaxModules-1:0] flag_arrives;
+  logic   [MaxModules-1:0] flag_taken;
+  logic   [MaxModules-1:0] flag_lost;
+  logic   [MaxModules-1:0] flag_due;  // owed to a packet granted in this cycle
+  logic   [MaxModules-1:0] granting;
+
+  always_comb begin
+    for (int m = 0; m < MaxModules; m++) begin
+      logic in_group;
+      granting[m] = alloc_rsp.valid && alloc_rsp.write[m];
+      dropped[m] = alloc_rsp.valid && !decision_flushed && request_enabled[1][m]
+          && !alloc_rsp.write[m];
+
+      in_group = 1'b0;
+      flag_place[m] = stored - pop_total;
+      for (int slot = 0; slot < 2; slot++) begin
+        if (buf_wr.packet[slot].valid && buf_wr.packet[slot].mod == ModuleW'(m)) begin
+          in_group = 1'b1;
+        end else if (buf_wr.packet[slot].valid && !in_group) begin
+          flag_place[m] = flag_place[m] + tally_t'(buf_wr.packet[slot].len);
+        end
+      end
+
+      flag_arrives[m] = flag_live[m] && flag_unwritten[m] && in_group && flag_before[m] == '0;
+      flag_taken[m] = flag_live[m] && !flag_unwritten[m] && rd_req.valid
+          && flag_ahead[m] < tally_t'(rd_req.count);
+      flag_lost[m] = discard && (flag_arrives[m]
+          || (flag_live[m] && !flag_unwritten[m] && !flag_taken[m]));
+      flag_due[m] = flag_owed[m] || flag_lost[m];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flag_owed      <= '0;
+      flag_rearmed   <= '0;
+      flag_live      <= '0;
+      flag_unwritten <= '0;
+      flag_before    <= '0;
+      flag_ahead     <= '0;
+    end else begin
+      for (int m = 0; m < MaxModules; m++) begin
+        flag_owed[m]    <= dropped[m] || (flag_due[m] && !granting[m]);
+        flag_rearmed[m] <= !granting[m] && !dropped[m] && (flag_rearmed[m] || flag_lost[m]);
+        if (granting[m] && flag_due[m]) begin
+          flag_live[m]      <= 1'b1;
+          flag_unwritten[m] <= 1'b1;
+          flag_before[m]    <= pending[m] - written[m];
+        end else if (flag_lost[m] || flag_taken[m]) begin
+          flag_live[m] <= 1'b0;
+        end else if (flag_arrives[m]) begin
+          flag_unwritten[m] <= 1'b0;
+          flag_ahead[m]     <= flag_place[m];
+        end else if (flag_unwritten[m]) begin
+          flag_before[m] <= flag_before[m] - written[m];
+        end else if (rd_req.valid) begin
+          flag_ahead[m] <= flag_ahead[m] - tally_t'(rd_req.count);
+        end
+      end
+    end
+  end
+
   // ROWS
   logic [2:0] row_phase;
   logic       sample;
@@ -417,6 +492,13 @@ module gdk_bufpath_check
       a_no_drop :
       assert property (@(posedge clk) disable iff (!rst_n) not_dropped[m]);
     end
+
+    // 8. error flag after a drop, again after a discard of its carrier
+    if (PROVE[7]) begin : g_flag
+      a_flag_pending :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !granting[m] || alloc_rsp.error[m] == flag_due[m]);
+    end
   end
 
   // 5. order and integrity of the watched word
@@ -462,6 +544,9 @@ module gdk_bufpath_check
     assert property (@(posedge clk) disable iff (!rst_n)
         alloc_rsp.valid && !decision_flushed && request_enabled[1][m] && request_valid[1]
         |-> alloc_rsp.write[m]);
+    a_flag_pending :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        granting[m] |-> alloc_rsp.error[m] == flag_due[m]);
   end
 
   a_depth :
@@ -510,5 +595,12 @@ module gdk_bufpath_check
   c_watch_last_row :
   cover property (@(posedge clk) disable iff (!rst_n)
       take_now && timed && tally_t'(rows_waited) + 1 >= drain_bound);
+  c_flag_invalid_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) dropped[0] && !request_valid[1]);
+  c_flag_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) flag_lost[0]);
+  c_flag_rearmed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      granting[0] && alloc_rsp.error[0] && (flag_rearmed[0] || flag_lost[0]));
 
 endmodule

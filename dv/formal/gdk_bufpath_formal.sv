@@ -2,9 +2,10 @@
 module gdk_bufpath_formal
   import gdk_pkg::*;
 #(
-    parameter logic [6:0] PROVE = '1,
+    parameter logic [7:0] PROVE = '1,
     parameter bit STRENGTHEN = 1'b1,  // assert the invariants that make induction close
-    parameter bit INJECT = 1'b1  // flip one copy of a tag or start bit in chosen words
+    parameter bit INJECT = 1'b1,  // flip one copy of a tag or start bit in chosen words
+    parameter bit FREE_DATA = 1'b1  // packet words other than the framing bits free, else zero
 ) (
     input logic                                         clk,
     input logic                                         buffer_reset,   // sent in this crossing
@@ -144,7 +145,7 @@ module gdk_bufpath_formal
       buf_wr.packet[slot].mod   = ModuleW'(slot);
       buf_wr.packet[slot].len   = write_truncate[slot] ? LenW'(1) : LengthTable[write_count[slot]];
       for (int index = 0; index < CFG.max_words; index++) begin
-        buf_wr.packet[slot].word[index] = data[slot][index];
+        buf_wr.packet[slot].word[index] = FREE_DATA ? data[slot][index] : '0;
       end
       buf_wr.packet[slot].word[0][TruncatedBit] = write_truncate[slot];
       buf_wr.packet[slot].word[0][CountLsb+:CountW] = CountW'(write_count[slot]);
