@@ -234,7 +234,7 @@ module gdk_bufpath_check
   // write group, makes the flag owed again.
   logic   [MaxModules-1:0] dropped;
   logic   [MaxModules-1:0] flag_owed;
-  logic   [MaxModules-1:0] flag_rearmed;  // owed again after a discard, no drop since
+  logic   [MaxModules-1:0] flag_rearmed;  // owed only for a discarded carrier
   logic   [MaxModules-1:0] flag_live;  // carrier granted, neither started nor discarded
   logic   [MaxModules-1:0] flag_unwritten;  // carrier not yet in a write group
   tally_t [MaxModules-1:0] flag_before;  // words granted ahead of the carrier, not yet written
@@ -283,7 +283,8 @@ module gdk_bufpath_check
     end else begin
       for (int m = 0; m < MaxModules; m++) begin
         flag_owed[m]    <= dropped[m] || (flag_due[m] && !granting[m]);
-        flag_rearmed[m] <= !granting[m] && !dropped[m] && (flag_rearmed[m] || flag_lost[m]);
+        flag_rearmed[m] <= !granting[m] && !dropped[m]
+            && (flag_rearmed[m] || (flag_lost[m] && !flag_owed[m]));
         if (granting[m] && flag_due[m]) begin
           flag_live[m]      <= 1'b1;
           flag_unwritten[m] <= 1'b1;
@@ -601,6 +602,6 @@ module gdk_bufpath_check
   cover property (@(posedge clk) disable iff (!rst_n) flag_lost[0]);
   c_flag_rearmed :
   cover property (@(posedge clk) disable iff (!rst_n)
-      granting[0] && alloc_rsp.error[0] && (flag_rearmed[0] || flag_lost[0]));
+      granting[0] && alloc_rsp.error[0] && (flag_rearmed[0] || (flag_lost[0] && !flag_owed[0])));
 
 endmodule
