@@ -127,7 +127,7 @@ mutants-eqy:
 # without closing. make formal-pdr runs them, and make formal-deep runs every task named *_deep.
 FORMAL_DIR       := dv/formal
 FORMAL_FILE      := gdk_bufpath.sby
-FORMAL_TASKS     := safety_bounded nodrop order progress cover ecc
+FORMAL_TASKS     := safety_bounded nodrop order progress flag cover ecc
 FORMAL_PDR_TASKS := safety safety_pdr safety_pdr_plain order_pdr progress_pdr nodrop_pdr
 FORMAL_KNOWN     := $(FORMAL_DIR)/known.txt
 FORMAL_OUT       := $(OUT)/formal
