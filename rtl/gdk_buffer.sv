@@ -297,15 +297,28 @@ module gdk_buffer
 
   assign after_start = (int'(stored) > ReadWords) ? vote_sop(after_entry) : 1'b1;
 
+  // Visible words ahead of the first voted start, all of them if none starts
+  logic [LaneCountW-1:0] head_lead;
+
+  always_comb begin
+    head_lead = head_avail;
+    for (int offset = ReadWords - 1; offset >= 0; offset--) begin
+      if (vote_sop(head_entry[offset])) begin
+        head_lead = LaneCountW'(offset);
+      end
+    end
+  end
+
   // POP AND DISCARD COUNTS
-  // The packet starts of each module below every offset of the response are
-  // counted from the voted tags and start bits of the registered response, so
-  // the pop count that arrives late from the formatter only selects one of them.
+  // The packets of each module left after every possible pop are formed from
+  // the voted tags and start bits of the registered response, so the pop count
+  // that arrives late from the formatter only selects one of them.
   logic [LaneCountW-1:0]                                pop_count;
   logic [MaxModules-1:0][MaxOutLanes:0][LaneCountW-1:0] starts_below;
-  logic [MaxModules-1:0][     OccW-1:0]                 popped_packets;
+  logic [MaxModules-1:0][MaxOutLanes:0][     OccW-1:0] packets_left;  // by the pop count
   logic [MaxModules-1:0][     OccW-1:0]                 written_packets;
   logic [MaxModules-1:0][     OccW-1:0]                 kept_packets;  // before the pop
+  logic [MaxModules-1:0][     OccW-1:0]                 next_packets;
 
   always_comb begin
     pop_count = rd_req.valid ? rd_req.count : '0;
@@ -313,19 +326,6 @@ module gdk_buffer
       logic [MaxOutLanes-1:0] module_starts;
       for (int offset = 0; offset < MaxOutLanes; offset++) begin
         module_starts[offset] = rd_rsp.start[offset] && rd_rsp.tag[offset] == ModuleW'(m);
-      end
-      for (int limit = 0; limit <= MaxOutLanes; limit++) begin
-        starts_below[m][limit] = '0;
-        for (int offset = 0; offset < limit; offset++) begin
-          starts_below[m][limit] = starts_below[m][limit] + LaneCountW'(module_starts[offset]);
-        end
-      end
-
-      popped_packets[m] = OccW'(starts_below[m][MaxOutLanes]);
-      for (int limit = 0; limit < MaxOutLanes; limit++) begin
-        if (pop_count == LaneCountW'(limit)) begin
-          popped_packets[m] = OccW'(starts_below[m][limit]);
-        end
       end
 
       written_packets[m] = '0;
@@ -335,6 +335,21 @@ module gdk_buffer
         end
       end
       kept_packets[m] = packets[m] + written_packets[m];
+
+      for (int limit = 0; limit <= MaxOutLanes; limit++) begin
+        starts_below[m][limit] = '0;
+        for (int offset = 0; offset < limit; offset++) begin
+          starts_below[m][limit] = starts_below[m][limit] + LaneCountW'(module_starts[offset]);
+        end
+        packets_left[m][limit] = kept_packets[m] - OccW'(starts_below[m][limit]);
+      end
+
+      next_packets[m] = packets_left[m][MaxOutLanes];
+      for (int limit = 0; limit < MaxOutLanes; limit++) begin
+        if (pop_count == LaneCountW'(limit)) begin
+          next_packets[m] = packets_left[m][limit];
+        end
+      end
     end
   end
 
@@ -429,9 +444,7 @@ module gdk_buffer
       tail_row  <= next_tail_row;
       stored    <= stored + StoredW'(group_len) - StoredW'(pop_count);
       room      <= room - StoredW'(group_len) + StoredW'(pop_count);
-      for (int m = 0; m < MaxModules; m++) begin
-        packets[m] <= kept_packets[m] - popped_packets[m];
-      end
+      packets <= next_packets;
     end
   end
 
@@ -441,6 +454,7 @@ module gdk_buffer
     end else begin
       rd_rsp.avail <= head_avail;
       rd_rsp.after_start <= after_start;
+      rd_rsp.lead <= head_lead;
       for (int offset = 0; offset < MaxOutLanes; offset++) begin
         if (offset < ReadWords) begin
           rd_rsp.start[offset]      <= vote_sop(head_entry[offset]);
@@ -456,7 +470,7 @@ module gdk_buffer
         end
       end
       for (int m = 0; m < MaxModules; m++) begin
-        rd_rsp.dropped[m] <= discard ? kept_packets[m] - popped_packets[m] : '0;
+        rd_rsp.dropped[m] <= discard ? kept_packets[m] : '0;
       end
     end
   end
@@ -507,8 +521,12 @@ module gdk_buffer
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_req.valid |-> StoredW'(rd_req.count) <= stored);
 
+  // A discard reports the kept packets, because no word is popped meanwhile
+  assert property (@(posedge clk) disable iff (!rst_n) discard |-> !rd_req.valid);
+
   for (genvar m = 0; m < MaxModules; m++) begin : g_packet_checks
-    assert property (@(posedge clk) disable iff (!rst_n) popped_packets[m] <= packets[m]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        OccW'(starts_below[m][pop_count]) <= packets[m]);
   end
 
   int unsigned head_address;

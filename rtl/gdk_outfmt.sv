@@ -126,10 +126,9 @@ module gdk_outfmt
 
   // TAKEN WORDS
   // A row takes the head words up to its slots. While a packet is finished
-  // it stops before the first voted start, so the take never waits for a
-  // count or a syndrome.
+  // it stops before the first voted start, which the buffer reports as the
+  // lead of the response, so the take never waits for a count or a syndrome.
   logic [MaxOutLanes-1:0] taken;
-  logic [ LaneCountW-1:0] lead;  // visible words ahead of the first start
   logic [ LaneCountW-1:0] take;
   logic [       LenW-1:0] remaining;  // words left of the packet on the wire, by its count
   logic                   finish_done;
@@ -144,16 +143,9 @@ module gdk_outfmt
       end
     end
 
-    lead = (start == '0) ? rd_rsp.avail : '0;
-    for (int offset = 0; offset < MaxOutLanes; offset++) begin
-      if (start[offset] && !start_before[offset]) begin
-        lead = lead | LaneCountW'(offset);
-      end
-    end
-
     unique case (state)
       FMT_RUN:    take = (rd_rsp.avail < slots) ? rd_rsp.avail : slots;
-      FMT_FINISH: take = (lead < slots) ? lead : slots;
+      FMT_FINISH: take = (rd_rsp.lead < slots) ? rd_rsp.lead : slots;
       default:    take = '0;
     endcase
   end
@@ -402,6 +394,19 @@ module gdk_outfmt
           || rd_rsp.avail >= slots);
 
   assert property (@(posedge clk) disable iff (!rst_n) compose |-> take <= rd_rsp.avail);
+
+  // The lead of the response against its voted start bits
+  logic [LaneCountW-1:0] first_start;
+  always_comb begin
+    first_start = rd_rsp.avail;
+    for (int offset = MaxOutLanes - 1; offset >= 0; offset--) begin
+      if (start[offset]) begin
+        first_start = LaneCountW'(offset);
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) rd_rsp.lead == first_start);
 
   assert property (@(posedge clk) disable iff (!rst_n) compose |-> (start & ~visible) == '0);
 

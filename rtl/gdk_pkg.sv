@@ -428,6 +428,7 @@ package gdk_pkg;
   typedef struct packed {
     logic [LaneCountW-1:0]               avail;        // visible words at the head, up to 12
     logic                                after_start;  // word after the window starts a packet or is none
+    logic [LaneCountW-1:0]               lead;         // visible words ahead of the first voted start
     logic [MaxOutLanes-1:0]              start;        // voted start bits, zero past the visible words
     logic [MaxOutLanes-1:0][ModuleW-1:0] tag;          // voted module tags
     logic [MaxOutLanes-1:0]              outvoted;     // copies of the entry not all equal
