@@ -72,4 +72,12 @@ report_checks -path_count 10 -digits 3 > $outdir/timing.rpt
 report_design_area > $outdir/area.rpt
 report_cell_usage -flat > $outdir/cells.rpt
 report_estimate -path_count 4 > $outdir/estimate.rpt
+
+# The worst path into each group of endpoints named in SYNTH_ENDPOINTS, groups split by semicolons
+file delete $outdir/endpoints.rpt
+if {[info exists ::env(SYNTH_ENDPOINTS)] && [string trim $::env(SYNTH_ENDPOINTS)] ne ""} {
+  foreach group [split $::env(SYNTH_ENDPOINTS) ";"] {
+    report_checks -to [string trim $group] -path_count 1 -format end -digits 3 >> $outdir/endpoints.rpt
+  }
+}
 write_netlist $outdir/$top.v

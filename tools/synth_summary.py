@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import os
 import re
 import sys
 from pathlib import Path
@@ -77,6 +78,20 @@ def main():
     lines.append("worst paths of the layout estimate (slack ns, start, end):")
     for start, end, slack in estimated_paths:
         lines.append(f"  {slack:>8}  {start}  {end}")
+
+    # NAMED ENDPOINTS
+    groups = [group.strip() for group in os.environ.get("SYNTH_ENDPOINTS", "").split(";") if group.strip()]
+    if groups:
+        path = folder / "endpoints.rpt"
+        if not path.is_file():
+            raise SystemExit(f"synth_summary: {path} is missing")
+        named = re.findall(r"^Endpoint (\S+), slack (-?[0-9.]+), from (\S+)", path.read_text(), re.MULTILINE)
+        if len(named) != len(groups):
+            raise SystemExit(f"synth_summary: {path} has {len(named)} paths for {len(groups)} endpoint groups")
+        lines.append("")
+        lines.append("worst netlist path into each named group (slack ns, start, end):")
+        for group, (end, slack, start) in zip(groups, named):
+            lines.append(f"  {slack:>8}  {start}  {end}  ({group})")
 
     summary = "\n".join(lines) + "\n"
     (folder / "summary.txt").write_text(summary)
