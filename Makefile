@@ -221,17 +221,21 @@ check-coverage-tools:
 	done
 
 # SYNTHESIS
-# make synth is the default build, make synth-minimal the build without the optional modes.
+# make synth is the default build, make synth-minimal the build without the optional modes. The summary of a
+# build also gives the worst path into each group of SYNTH_ENDPOINTS, here the buffer's packet counts and head
+# pointers, which end the formatter's read-request loop.
+SYNTH_ENDPOINTS := u_buffer.packets*;u_buffer.head_*
+
 synth: synth-default
 
 $(addprefix synth-,$(BUILDS)): synth-%: rtl/$(TOP)_%.f $(SDC)
 	@rm -rf $(OUT)/synth-$*
 	@mkdir -p $(OUT)/synth-$*
 	@echo "synthesizing the $* build at the slow corner, log in $(OUT)/synth-$*/synth.log"
-	@status=0; $(SYNTH) $< $(TOP) $(SDC) $(OUT)/synth-$* $(SYNTH_THREADS) $(SLOW_LIB) $(TECH_LEF) $(CELL_LEF) \
-	  > $(OUT)/synth-$*/synth.log 2>&1 || status=$$?; \
+	@status=0; SYNTH_ENDPOINTS='$(SYNTH_ENDPOINTS)' $(SYNTH) $< $(TOP) $(SDC) $(OUT)/synth-$* $(SYNTH_THREADS) \
+	  $(SLOW_LIB) $(TECH_LEF) $(CELL_LEF) > $(OUT)/synth-$*/synth.log 2>&1 || status=$$?; \
 	if [ $$status -ne 0 ]; then tail -40 $(OUT)/synth-$*/synth.log; echo "synth-$*: failed (exit $$status)"; exit 1; fi
-	$(SYNTH_SUMMARY) $(OUT)/synth-$* $(OUT)/synth-$*/synth.log
+	SYNTH_ENDPOINTS='$(SYNTH_ENDPOINTS)' $(SYNTH_SUMMARY) $(OUT)/synth-$* $(OUT)/synth-$*/synth.log
 
 # One unit alone, from a file list of its RTL: make synth-unit UNIT=gdk_alloc UNIT_FILES=path.f
 synth-unit: $(SDC)
