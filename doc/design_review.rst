@@ -183,3 +183,28 @@ The plan of the buffer ECC was reviewed on its own before design work, with the 
      - minor
      - The buffer reads the start copies of the word after the window through a second read port of each bank and reports its voted start bit, or a start where no word follows.
      - ``gdk_bufpath/finish_window`` (nothing, a packet, or a packet written late behind the finished packet, with the entry after the window holding a word of the previous lap whose start bit is clear).
+
+Found after the buffer ECC
+--------------------------
+
+A top-level test at one lane found the first fault, and synthesis of the full design the second. The change that fixes both was reviewed on its own by working buffer resets at every point of a flagged packet's life through the RTL and a scratch testbench, and no further fault was found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Tests and runs
+   * - DR-32
+     - A module drops a truncated packet, its next packet takes the error flag at its grant, and a buffer reset discards that packet before it starts, in flight (the group of module 2 of the last decided crossing arrives in the first discard cycle), written but not yet visible, or buffered behind other words. The allocator cleared the pending flag at the grant, so the module's first packet after the switch left without the flag. Seen at one lane with ``ecc_reset_armed`` on seeds 9101 and 9102. The unit model of the buffer path made the same mistake.
+     - minor
+     - The formatter passes on the packets discarded per module. The allocator counts per module the packets granted from the flagged one on and sets the flag pending again when a discard of the module reaches that count. The unit model keeps the flag pending for every discarded packet that carried it.
+     - ``top/ecc_reset_armed`` (seeds 9101 and 9102), ``top/flag_reset`` (13 runs at 1 and 12 lanes, threshold and best choice, the packet in flight, just written or behind other words), ``gdk_bufpath/flag_discard`` (the reset in every cycle from the grant to the read), ``gdk_bufpath/invalid``, property 8 in task ``flag`` (22 cycles) and its cover at step 22, and an allocator assertion on the timing of the discard reports in every buffer-path and top-level test.
+   * - DR-33
+     - The formatter voted the three copies of the start bits and tags of the registered read response inside the read-request loop (vote, take, pop count, then the buffer's packet counts and head pointers), and the buffer voted them again for its pop count. The netlist of the default build missed the clock on that loop by 2.29 ns before fan-out repair, where the release had -0.06 ns.
+     - minor
+     - The buffer votes every entry once, before its response register. The response carries the voted start bit and tag, a registered copies-differ bit and the data and check bits of each offset, and every user takes them.
+     - ``make synth`` (the loop's slack in the netlist as written), ``make pnr-outfmt pnr-buffer``, every ``gdk_bufpath`` and ECC test, and the window check of the proof harness, which compares the voted response with the stored copies.

@@ -82,7 +82,7 @@ Path              Content
 Results
 -------
 
-Every unit passes at both corners with every net routed and no router DRC violation. The register file, the allocator, the buffer and the formatter were laid out again for the buffer ECC (``make pnr-regfile pnr-alloc pnr-buffer pnr-outfmt``), and the buffer and the register file once more with the split budget of ``inject_done``. The buffer's worst setup path is now that report (0.915 ns at the slow corner), and the formatter's is the read-request loop (0.565 ns). The other units have not changed since the last full ``make -j4 pnr``, which took 21 minutes with four units laid out at a time. The cells are those after layout, with the port and hold buffers and without fill. Slacks are in ns, from the parasitics extracted from the routed layout.
+Every unit passes at both corners with every net routed and no router DRC violation. The register file was laid out again for the buffer ECC (``make pnr-regfile``) with the split budget of ``inject_done``. The allocator, the buffer and the formatter were laid out again when the read response came to carry voted start bits and tags and the lead of the window, and the allocator's error flag learned the discarded packets (``make pnr-alloc pnr-buffer pnr-outfmt``). The buffer's worst setup path is still the injection report (0.915 ns at the slow corner). The other units have not changed since the last full ``make -j4 pnr``, which took 21 minutes with four units laid out at a time. The cells are those after layout, with the port and hold buffers and without fill. Slacks are in ns, from the parasitics extracted from the routed layout.
 
 ===========  ========  ======  ========  =======  ==========  =========  ==========  =========  ========  ===
 Unit         Size      Cells   Area um2  Die mm2  Setup slow  Hold slow  Setup fast  Hold fast  Unrouted  DRC
@@ -97,12 +97,12 @@ best_choice  whole     64620   762335    1.300    5.979       0.302      8.221  
 stc          whole     20341   258427    0.884    4.723       0.284      7.640       0.183      0         0
 repeater     whole     21513   364896    0.792    8.134       0.305      9.112       0.197      0         0
 packer       whole     37818   555557    2.372    2.944       0.220      6.970       0.178      0         0
-alloc        whole     8062    88008     0.250    3.204       0.302      7.047       0.178      0         0
-buffer       96 words  83594   1022190   2.132    0.915       0.402      1.992       0.194      0         0
-outfmt       whole     6916    86022     0.270    0.565       0.252      1.843       0.192      0         0
+alloc        whole     8437    92298     0.250    3.532       0.283      7.149       0.184      0         0
+buffer       96 words  83190   1016250   2.132    0.915       0.422      1.988       0.196      0         0
+outfmt       whole     6708    84582     0.270    0.997       0.239      2.030       0.190      0         0
 ===========  ========  ======  ========  =======  ==========  =========  ==========  =========  ========  ===
 
-Best choice places its entries by rank, one level of compares a stage, and keeps 5.98 ns at the slow corner. In calibration the worst path ends at the ``cal`` output. The formatter has the least slack of all (0.57 ns), from the read response through the voted start bits to the read request under the 7 ns output delay.
+Best choice places its entries by rank, one level of compares a stage, and keeps 5.98 ns at the slow corner. In calibration the worst path ends at the ``cal`` output. The buffer has the least slack of all (0.92 ns), in its injection report. The formatter keeps 1.00 ns, from the visible count of the read response to the read request under the 7 ns output delay, where it had 0.57 ns while it voted the start bits itself.
 
 The hold slacks are below the 0.2 ns margin in places, because the margin steers the repair and is not a limit. The die of the wide units is set by their ports, which is why select has a cell utilization of about 14 % and the register file of about 25 %.
 

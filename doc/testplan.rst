@@ -26,11 +26,12 @@ Testbench              Runs                            What it covers
 ``gdk_compact``        random masks                    compaction of random, empty, full, alternating and single-bit masks
 ``gdk_packer``         random, full                    every packet word against an independent packet builder, truncated
                                                        packets, error flags, write-group timing
-``gdk_bufpath``        sizes to finish_window          allocator, buffer and formatter against a row-exact model, every
+``gdk_bufpath``        sizes to flag_discard           allocator, buffer and formatter against a row-exact model, every
                                                        profile, lane counts, invalid settings, buffer resets in mid-packet,
                                                        writes under traffic, the proof build, single and double injections
                                                        against the model's code, a finish that ends at the last word of a
-                                                       full read window
+                                                       full read window, the error flag of a drop across a buffer reset
+                                                       placed in every cycle from the grant to the read
 ``gdk_ecc``            extremes to syndromes           the SECDED decoder against a code written from the specification's
                                                        column table: every single flip of the 39 code bits corrected, all
                                                        741 pairs detected, over extreme and random data, every triple of
@@ -268,6 +269,14 @@ Test                   What it covers                                           
 ``ecc_counters``       ``EccCorrected``, ``EccUncorrectable`` and ``Status`` bit 5 at 1 lane,      DR-30
                        where a word waits in the read window for many rows, and the clear of
                        ``Status`` bit 5
+``flag_reset``         A module drops under invalid settings (one lane, or a cap below ``H`` at    DR-32
+                       12 lanes), its next packet takes the error flag, and a buffer reset
+                       ``+AFTER`` rows after the drop discards it in flight, one or two rows
+                       after its write, or behind other words. The first packet of the module
+                       after the switch must carry the flag, at 1 and 12 lanes, in threshold
+                       and best-choice mode, and with module 2 alone, whose flagged group
+                       arrives while the buffer discards. Each of the four rounds of a run must
+                       discard the flagged packet and carry the flag on
 ``count_link``         Link resets that raise and lower ``D`` between ``+LOW`` and ``+HIGH`` act   Link reset that changes ``D``
                        in the first, a middle and the last crossing of the count-up after a        during the count-up after a
                        counter reset, under Poisson or burst traffic (``+BURST``). The pairs are   counter reset
@@ -310,66 +319,70 @@ Cover points
 
 Each run prints one line ``COVER <name> <hits>`` per cover point it hit. Over the runs of ``tests.txt`` every point below must be hit.
 
-========================================  ==========================================================
-Cover point                               Hit when
-========================================  ==========================================================
-``profile_<name>``                        A module's crossing is generated in that profile
-``lane_count_<L>``                        A status word carries lane count ``L`` (1 to 13)
-``module_<m>_full``, ``_truncated``       A full or truncated packet of module ``m`` matches
-``module_<m>_dropped``                    A packet of module ``m`` is missing under invalid settings
-``module_<m>_reservation_edge``           A full packet brings module ``m`` exactly to its reservation
-``error_flag_after_drop``                 A packet without a lane error carries the error flag
-``truncation_grant_start_<s>``            A truncation decided in a crossing whose grant starts at
-                                          module ``s``
-``status_row_inside_packet``              A status row falls inside a packet
-``status_row_inside_21_word_packet``      The same, inside a packet of 48 cells
-``idle_at_packet_start``                  An idle word fills a slot
-``switch_row_applied``                    A status word carries ``applied``
-``lane_latency_<λ>_phase_<p>``            A lane sends at latency ``λ`` (0 to 7) in phase ``p``
-``lane_word_repeated``                    A lane repeats a word
-``lane_bit_slip``                         A lane sends with a bit slip
-``header_corrupted``                      A lane sends a corrupted header
-``command_<code>``                        A fast command other than idle is sent
-``command_invalid``                       A word that is not ``{code, ~code}`` is sent
-``strobe_off_phase``, ``strobe_missing``   A strobe is sent in phase 1 or left out
-``cell_at_threshold``                     A cell is sent at its threshold or one code below
-``gain_zero``, ``gain_full_scale``        A nonzero code meets a gain of 0 or 0xFFF
-``calibrated_saturated``                  A calibrated value saturates at ``2^22 - 1``
-``cell_masked``                           A nonzero code meets a masked cell
-``mode_<mode>_module_<m>``                A packet of module ``m`` is modelled in that mode, one of
-                                          ``threshold``, ``best_choice``, ``super_cell`` and
-                                          ``repeater``
-``best_choice_tie_at_n``                  The first cell left out of a best-choice packet has the
-                                          code of the last one chosen
-``best_choice_empty_field``               A best-choice field carries address 63 for want of cells
-``best_choice_zero_code_chosen``          An unmasked cell of code 0 fills a best-choice field
-``super_cell_sum_5bit_exponent``          A group sum is ``2^18`` or more, beyond a 4-bit exponent
-``repeater_sending``, ``_not_sending``    A repeater packet has ``c`` of 0 or another count
-``repeater_period_below_count``           A crossing's ``k`` is below ``c + 1`` of the crossing before
-``truncated_<mode>``                      A truncated packet is seen in a non-threshold mode
-``inject_ecc_<field>``                    An injection flips one bit of that field (``data_bit``,
-                                          ``check_bit``, ``tag_copy_<c>``, ``start_copy_<c>``), or
-                                          two code bits (``two_bits``)
-``inject_module_<m>``                     An injection hits a word of module ``m``
-``inject_last_word_of_21``                An injection hits the last word of a 21-word packet
-``inject_armed_without_traffic``          An injection is armed while no module sends
-``inject_armed_during_flush``             An injection is armed while the buffer discards after a
-                                          buffer reset
-``inject_module_0_disabled``              An injection acts while module 0 is disabled
-``inject_clear_and_write_same_cycle``     A write of ``EccInject`` commits in the cycle the
-                                          injection acts
-``inject_armed_read_back``                ``EccInject`` is read back while armed
-``flip_ecc_<field>``                      A forced flip of a buffer entry bit of that field
-``ecc_flipped_packet_checked``            A packet holding a flipped word is compared
-``ecc_count_corrupted``                   A double error changes the count of a first word
-``receiver_reframed``                     The collector re-frames at the start lane of a status row
-``receiver_packets_lost``                 A packet is lost to the receiver before such a re-framing
-``buffer_reset_corrupted_count``          A buffer reset finishes a packet with a corrupted count
-``status_start_lane_set``                 A status word carries a start lane other than 0
-``status_word_uncorrectable``             A status word carries the uncorrectable flag
-``ecc_<kind>_counter_nonzero``            ``EccCorrected`` or ``EccUncorrectable`` reads nonzero
-``status_uncorrectable_<set|cleared>``    ``Status`` bit 5 reads set, or clear after its clear
-========================================  ==========================================================
+==========================================  ==========================================================
+Cover point                                 Hit when
+==========================================  ==========================================================
+``profile_<name>``                          A module's crossing is generated in that profile
+``lane_count_<L>``                          A status word carries lane count ``L`` (1 to 13)
+``module_<m>_full``, ``_truncated``         A full or truncated packet of module ``m`` matches
+``module_<m>_dropped``                      A packet of module ``m`` is missing under invalid settings
+``module_<m>_reservation_edge``             A full packet brings module ``m`` exactly to its reservation
+``error_flag_after_drop``                   A packet without a lane error carries the error flag
+``error_flag_rearmed_by_discard``           A buffer reset discards a packet that carried the flag
+                                            of a drop, and the flag is pending again
+``error_flag_rearmed_group_not_written``    The same for a write group that arrives while the buffer
+                                            discards
+``truncation_grant_start_<s>``              A truncation decided in a crossing whose grant starts at
+                                            module ``s``
+``status_row_inside_packet``                A status row falls inside a packet
+``status_row_inside_21_word_packet``        The same, inside a packet of 48 cells
+``idle_at_packet_start``                    An idle word fills a slot
+``switch_row_applied``                      A status word carries ``applied``
+``lane_latency_<λ>_phase_<p>``              A lane sends at latency ``λ`` (0 to 7) in phase ``p``
+``lane_word_repeated``                      A lane repeats a word
+``lane_bit_slip``                           A lane sends with a bit slip
+``header_corrupted``                        A lane sends a corrupted header
+``command_<code>``                          A fast command other than idle is sent
+``command_invalid``                         A word that is not ``{code, ~code}`` is sent
+``strobe_off_phase``, ``strobe_missing``     A strobe is sent in phase 1 or left out
+``cell_at_threshold``                       A cell is sent at its threshold or one code below
+``gain_zero``, ``gain_full_scale``          A nonzero code meets a gain of 0 or 0xFFF
+``calibrated_saturated``                    A calibrated value saturates at ``2^22 - 1``
+``cell_masked``                             A nonzero code meets a masked cell
+``mode_<mode>_module_<m>``                  A packet of module ``m`` is modelled in that mode, one of
+                                            ``threshold``, ``best_choice``, ``super_cell`` and
+                                            ``repeater``
+``best_choice_tie_at_n``                    The first cell left out of a best-choice packet has the
+                                            code of the last one chosen
+``best_choice_empty_field``                 A best-choice field carries address 63 for want of cells
+``best_choice_zero_code_chosen``            An unmasked cell of code 0 fills a best-choice field
+``super_cell_sum_5bit_exponent``            A group sum is ``2^18`` or more, beyond a 4-bit exponent
+``repeater_sending``, ``_not_sending``      A repeater packet has ``c`` of 0 or another count
+``repeater_period_below_count``             A crossing's ``k`` is below ``c + 1`` of the crossing before
+``truncated_<mode>``                        A truncated packet is seen in a non-threshold mode
+``inject_ecc_<field>``                      An injection flips one bit of that field (``data_bit``,
+                                            ``check_bit``, ``tag_copy_<c>``, ``start_copy_<c>``), or
+                                            two code bits (``two_bits``)
+``inject_module_<m>``                       An injection hits a word of module ``m``
+``inject_last_word_of_21``                  An injection hits the last word of a 21-word packet
+``inject_armed_without_traffic``            An injection is armed while no module sends
+``inject_armed_during_flush``               An injection is armed while the buffer discards after a
+                                            buffer reset
+``inject_module_0_disabled``                An injection acts while module 0 is disabled
+``inject_clear_and_write_same_cycle``       A write of ``EccInject`` commits in the cycle the
+                                            injection acts
+``inject_armed_read_back``                  ``EccInject`` is read back while armed
+``flip_ecc_<field>``                        A forced flip of a buffer entry bit of that field
+``ecc_flipped_packet_checked``              A packet holding a flipped word is compared
+``ecc_count_corrupted``                     A double error changes the count of a first word
+``receiver_reframed``                       The collector re-frames at the start lane of a status row
+``receiver_packets_lost``                   A packet is lost to the receiver before such a re-framing
+``buffer_reset_corrupted_count``            A buffer reset finishes a packet with a corrupted count
+``status_start_lane_set``                   A status word carries a start lane other than 0
+``status_word_uncorrectable``               A status word carries the uncorrectable flag
+``ecc_<kind>_counter_nonzero``              ``EccCorrected`` or ``EccUncorrectable`` reads nonzero
+``status_uncorrectable_<set|cleared>``      ``Status`` bit 5 reads set, or clear after its clear
+==========================================  ==========================================================
 
 Autoencoder engine timing
 -------------------------
@@ -557,6 +570,33 @@ output formatter    whole     5 s     not run      don't-care
 
 The time of each unit is the time of its proof in the equivalence checker. Every proof ended with exit 0. The four units that changed for the buffer ECC were proved on a loaded machine, and their synthesized netlists were not proved again. The x of the formatter comes from the assertion code only (the check of the decoder's inputs, which synthesis reads as unknown), which drives no register and no output.
 
+Error flag at a buffer reset
+----------------------------
+
+A drop leaves the module's error flag pending, and a packet that is discarded or dropped again leaves it pending (Gandaki-CONC interface, Packets). The release RTL cleared the pending flag when it granted the packet that carried it, so a buffer reset that discarded that packet lost the flag. Seeds 9101 and 9102 of ``ecc_reset_armed`` at one lane with module 0 alone found it. The unit model of the buffer path made the same mistake as the design, so no unit test failed. The model now keeps the flag pending for every discarded packet that carried it, written from the specification.
+
+Each new run was made on a copy of the release RTL with the same testbench and on the fixed RTL.
+
+==================================================  ==============================================  ========
+Runs                                                Release RTL                                     Fixed
+==================================================  ==============================================  ========
+``top/ecc_reset_armed``, seeds 9101 and 9102        fail, the first packet after the switch row     pass
+                                                    has the flag clear
+``top/flag_reset``, runs 190 to 200 and 202         fail in the same way                            pass
+``top/flag_reset``, run 201                         pass, the flagged group of module 2 is written  pass
+                                                    onto an empty buffer a crossing before the
+                                                    reset row, which the release handled
+``gdk_bufpath/flag_discard``, runs 1 to 4           fail in every case that discards the flagged    pass
+                                                    packet (24, 24, 16 and 23 cases), pass in the
+                                                    case that sends it
+``gdk_bufpath/invalid``, runs 1 and 2               fail                                            pass
+Formal cover ``c_flag_rearmed``                     not reached within 24 steps                     step 22
+Formal task ``flag``                                counterexample at step 22 when run to 23        22 cycles
+                                                    cycles
+==================================================  ==============================================  ========
+
+The ``flag_discard`` runs place the buffer reset in row ``g + 2 + d`` for a grant in crossing ``g``, for every ``d`` from the cycle of the allocation response up to the row that would carry the packet's first word, and once more a row later, where the packet is sent with its flag. They run at 1 lane (modules 0 and 2) and at 12 lanes (modules 1 and 2). Each case checks that the drop happened, that the model and the design both granted the packet with the flag, that no drop came between, and that the module's first packet after the switch carries the flag exactly when its packet was discarded.
+
 Formal proofs
 -------------
 
@@ -603,6 +643,9 @@ Property                                           Task                  Result 
 6. Progress: a written word leaves by the          ``progress``          bounded, 12 cycles  bmc3
    ``K``-th row counted from its visibility row
 7. No drop under a valid configuration             ``nodrop``            bounded, 14 cycles  bmc3
+8. Error flag: a grant carries the flag exactly    ``flag``              bounded, 22 cycles  yices
+   when a drop owes it, and a discard of the packet
+   that carried it owes it again
 1 to 4, to 30 cycles                               ``safety_deep``       14 cycles, 3600 s   bitwuzla
 5, to 30 cycles                                    ``order_deep``        14 cycles, 3600 s   bitwuzla
 6, to 30 cycles                                    ``progress_deep``     17 cycles, 3600 s   bitwuzla
@@ -613,6 +656,8 @@ Property                                           Task                  Result 
 =================================================  ====================  ==================  ========
 
 A bounded result holds for every trace of that many cycles from reset, with the phase, settings and traffic free, so it covers a few crossings. The cover task shows that the decided words reach ``T`` within that depth. The bounded tasks are ``safety_bounded``, ``order``, ``progress`` and ``nodrop``. ``order`` runs on smtbmc with bitwuzla and the other three on ABC's ``bmc3``. With the decoders on the watched word's data path ``bmc3`` took 416 s on ``order`` on a lightly loaded machine (65 s before the ECC) and ran past its limit of 1200 s under load, where bitwuzla took 232 s. ``safety_bounded`` stays on ``bmc3``, which is faster for it. The depths are those that finish within a few minutes each on a loaded machine. Order at 11 cycles sees the first words leave but no status row after reset other than row 0.
+
+Property 8 follows the error flag of each module from a drop to the packet that carries it. The checker owes the flag from a drop, follows the first packet granted while it is owed by the count of words ahead of it, and owes the flag again when a buffer reset discards that packet before its first word leaves, in the buffer or as a write group that arrives while the buffer discards. At every grant the error flag of the response must equal the owed flag. The checker takes no discard count from the design. Task ``flag`` checks it to 22 cycles with zero data words and without the units' own assertions, which the other tasks check and which took most of the solver time. The first grant that can follow a discard comes at step 22, and that step did not close within 12 minutes with yices, so the bounded proof stops one step short of a re-armed flag. The cover task reaches the re-armed flag carried (``c_flag_rearmed``) at step 22. On a copy of the release RTL the cover is not reached within 24 steps and task ``flag`` at 23 cycles fails at step 22: module 1 drops under caps of 0, its truncated packet is granted with the flag in the crossing of a buffer reset and discarded, and its next grant carries no flag.
 
 Task ``safety`` tries to prove properties 1 to 4 unbounded by k-induction at depth 3 (smtbmc with yices). The harness adds strengthening invariants for it: the request pipeline and the packer, the active limits against the settings, the formatter rows against the checker's own row count, the buffer pointers and stored count, the module tags and the packet chain of the buffered words from the head (every start followed by exactly its length), the registered read response against the words at the head, the pool use ``U <= max(0, P)``, the words in flight within ``T`` and within ``R[m] + C[m]``, and nothing held by a disabled module. The base case passes. The induction step had not finished after 25 minutes with yices or 20 minutes with boolector, so the task is listed in ``dv/formal/known.txt`` and reported as known. No counterexample was found by any task. The no-drop property also needs the history of the headroom argument (the words that still count after a module's last full packet), which no invariant captures yet, so its induction was not tried beyond a first step that failed on a state no trace reaches.
 
