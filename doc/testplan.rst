@@ -526,7 +526,7 @@ Check                    Fault in the copy                                      
 Results
 ~~~~~~~
 
-Each figure below was taken with the make target named in it, on the shared machine with other jobs running, so the run times are rough. The register file, the allocator, the buffer and the formatter were laid out again for the buffer ECC and their routed netlists proved again. The other units' figures come from the last layout run of every unit, and their RTL has not changed since. The buffer and the register file were laid out once more with the split budget of the injection report. The netlist tests ran on the netlists of ``make synth`` and ``make synth-minimal`` of the current RTL.
+Each figure below was taken with the make target named in it, on the shared machine with other jobs running, so the run times are rough. The allocator, the buffer and the formatter were laid out again for the current RTL and their routed netlists proved again (``make pnr-equivalence EQ_UNITS="alloc buffer outfmt"``). The register file was laid out for the buffer ECC, with the split budget of the injection report, and its copy count and upset tests are from then, since its RTL has not changed. The other units' figures come from the last layout run of every unit, and their RTL has not changed since. The netlist tests ran on the netlists of ``make synth`` and ``make synth-minimal`` of the current RTL, four targets at a time, and their run times are those of the simulation.
 
 =========================  ======================================================  ==============
 Target                     Result                                                  Run time
@@ -535,19 +535,20 @@ Target                     Result                                               
 ``tmr-gate``               passed, 199 checks over 24 upsets                       (in the above)
 ``tmr-check-routed``       1953 of 1953 bits held by three distinct flops          35 s
 ``tmr-gate-routed``        passed, 199 checks over 24 upsets                       (in the above)
-``gate-top``               passed, 58,251 checks                                   2 min
-``gate-modes``             passed, 115,792 checks                                  8 min 41 s
-``gate-reset``             passed, 338,534 checks                                  7 min 32 s
-``gate-ecc``               passed, 81,918 checks                                   6 min 47 s
-``gate-xstart``            passed, 171 checks                                      24 s
-``gate-compare``           9,403 rows and 28,093 decisions identical               1 min 35 s
-``gate-top-minimal``       passed, 58,251 checks                                   2 min 28 s
-``gate-modes-minimal``     passed, 109,305 checks                                  1 min 31 s
-``gate-xstart-minimal``    passed, 171 checks                                      24 s
-``pnr-equivalence``        13 of 13 routed units equivalent, the four changed      3 min 42 s
-                           units proved again on their new layouts                 and 2 min 20 s
+``gate-top``               passed, 58,251 checks                                   1 min
+``gate-modes``             passed, 115,792 checks                                  1 min 30 s
+``gate-reset``             passed, 338,534 checks                                  3 min 51 s
+``gate-ecc``               passed, 81,918 checks                                   1 min 58 s
+``gate-xstart``            passed, 171 checks                                      5 s
+``gate-compare``           9,403 rows and 28,093 decisions identical               17 s and 57 s
+``gate-top-minimal``       passed, 58,251 checks                                   41 s
+``gate-modes-minimal``     passed, 109,305 checks                                  45 s
+``gate-xstart-minimal``    passed, 171 checks                                      4 s
+``pnr-equivalence``        13 of 13 routed units equivalent, the allocator, the    41 s
+                           buffer and the formatter proved again on their new
+                           layouts
 ``pnr-equivalence-synth``  13 of 13 synthesized units equivalent at the last       5 min
-                           full run, not run again for the four changed units
+                           full run, not run again for the changed units
 =========================  ======================================================  ==============
 
 ==================  ========  ======  ===========  ============
@@ -563,12 +564,12 @@ best choice         whole     27 s    53 s         don't-care
 super trigger cell  whole     4 s     16 s         none
 repeater            whole     2 s     9 s          none
 packer              whole     26 s    58 s         don't-care
-allocator           whole     12 s    not run      don't-care
-buffer              96 words  96 s    not run      none
-output formatter    whole     5 s     not run      don't-care
+allocator           whole     3 s     not run      don't-care
+buffer              96 words  36 s    not run      none
+output formatter    whole     2 s     not run      don't-care
 ==================  ========  ======  ===========  ============
 
-The time of each unit is the time of its proof in the equivalence checker. Every proof ended with exit 0. The four units that changed for the buffer ECC were proved on a loaded machine, and their synthesized netlists were not proved again. The x of the formatter comes from the assertion code only (the check of the decoder's inputs, which synthesis reads as unknown), which drives no register and no output.
+The time of each unit is the time of its proof in the equivalence checker. Every proof ended with exit 0. The allocator, the buffer and the formatter were proved on their layouts of the current RTL, and the register file on its layout for the buffer ECC. The synthesized netlists of these four were not proved again. The x of the formatter comes from the assertion code only (the check of the decoder's inputs, which synthesis reads as unknown), which drives no register and no output.
 
 Error flag at a buffer reset
 ----------------------------
