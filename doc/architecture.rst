@@ -113,7 +113,7 @@ Every unit takes its crossing boundary from ``tick.first`` and from nothing else
      - Modules 0 and 1 in ``v + 4`` (packets 0 and 1), module 2 in ``v + 5`` (packet 0). A packet is visible to the reader from the cycle after its write.
    * - ``rd_req``, ``rd_rsp``
      - formatter, buffer
-     - The formatter samples in every ``tick.first`` cycle. The registered response shows in cycle ``x + 1`` the buffer of cycle ``x``, so the row sampled in ``a + 10`` is popped in ``a + 11``. It carries the voted start bit and module tag of every visible word, a copies-differ bit and the data and check bits as stored.
+     - The formatter samples in every ``tick.first`` cycle. The registered response shows in cycle ``x + 1`` the buffer of cycle ``x``, so the row sampled in ``a + 10`` is popped in ``a + 11``. It carries the voted start bit and module tag of every visible word, a copies-differ bit, the data and check bits as stored, and the number of visible words ahead of the first voted start.
    * - ``out_word``, ``out_strobe``
      - formatter, pins
      - Two cycles after the sample, in ``a + 12`` for the row sampled in ``a + 10``.
@@ -229,7 +229,7 @@ Buffer ECC
 
 The code is a Hsiao-style SECDED code over 32 data bits with 7 check bits. Every data column has weight three, so a single error gives an odd syndrome and a double error an even one, and the decoder needs no overall parity bit. The encoders sit on the write side ahead of the rotation, one per word of each of the two packets, so the late packet lengths still only select entries that are already in place. The injection register's flips are applied after that select, at the bank port whose registered group word matches the chosen index, so the mask and the compare come from registers and only the index-against-length term of ``inject_done`` sees the late lengths.
 
-The tags and start bits are not covered by the code, because the formatter forms its read request from them within one cycle (response register, take, pop count back to the buffer) and a syndrome would sit in that loop. They are stored three times and voted once, before the response register, so the loop starts from flops. Every user takes that one vote: the formatter's take and drained counts, the finish of a packet at a buffer reset, the count of outvoted words and the buffer's counts of popped and dropped packets. An earlier version voted the registered copies in the formatter and again in the buffer, which put the voter into the loop and left it 2.29 ns short of the clock in the netlist of the full design before fan-out repair. The finish follows the voted start bits instead of the count in the packet's first word, so a double error in a count cannot make a flush run on. A finished packet can end at the last word of a read window that fills every lane, and the next word then lies outside the response. Each bank therefore has a second read port on the row after the head's, and the buffer reports the voted start bit of the word after the window with the response, or a start where no word follows (DR-31).
+The tags and start bits are not covered by the code, because the formatter forms its read request from them within one cycle (response register, take, pop count back to the buffer) and a syndrome would sit in that loop. They are stored three times and voted once, before the response register, so the loop starts from flops. The buffer also finds the first voted start of the window there, which is where the finish of a packet stops, and it forms the packets of each module left after every possible pop from the registered response, so the pop count only selects among them. Every user takes that one vote: the formatter's take and drained counts, the finish of a packet at a buffer reset, the count of outvoted words and the buffer's counts of popped and dropped packets. An earlier version voted the registered copies in the formatter and again in the buffer, which put the voter into the loop and left it 2.29 ns short of the clock in the netlist of the full design before fan-out repair. Moving the vote alone still left the loop 1.41 ns short, with the first start found and the packet counts subtracted behind the pop count. The finish follows the voted start bits instead of the count in the packet's first word, so a double error in a count cannot make a flush run on. A finished packet can end at the last word of a read window that fills every lane, and the next word then lies outside the response. Each bank therefore has a second read port on the row after the head's, and the buffer reports the voted start bit of the word after the window with the response, or a start where no word follows (DR-31).
 
 The formatter decodes the taken words between the registered response and the output register, with 12 decoders, so the latency is unchanged. A double error leaves as read. Each word is counted once, in the cycle it is popped, and the counts go to the register file with the formatter's other status pulses. A word sits in the read window for several samples at low lane counts, so counting at the read would count it many times.
 

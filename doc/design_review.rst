@@ -206,5 +206,5 @@ A top-level test at one lane found the first fault, and synthesis of the full de
    * - DR-33
      - The formatter voted the three copies of the start bits and tags of the registered read response inside the read-request loop (vote, take, pop count, then the buffer's packet counts and head pointers), and the buffer voted them again for its pop count. The netlist of the default build missed the clock on that loop by 2.29 ns before fan-out repair, where the release had -0.06 ns.
      - minor
-     - The buffer votes every entry once, before its response register. The response carries the voted start bit and tag, a registered copies-differ bit and the data and check bits of each offset, and every user takes them.
+     - The buffer votes every entry once, before its response register. The response carries the voted start bit and tag, a registered copies-differ bit and the data and check bits of each offset, and every user takes them. With the vote alone moved the loop still missed by 1.41 ns, so the buffer also reports the first voted start of the window with the response and forms the packets left after every possible pop ahead of the pop count. The loop then keeps +1.41 ns in the netlist of the default build.
      - ``make synth`` (the loop's slack in the netlist as written), ``make pnr-outfmt pnr-buffer``, every ``gdk_bufpath`` and ECC test, and the window check of the proof harness, which compares the voted response with the stored copies.
