@@ -884,16 +884,18 @@ one pool, lists in build order           33 min 14   13,929 s     6,382 MiB    f
 one pool, runs of the lists take turns   32 min 54   15,562 s     4,972 MiB    nothing else on the machine
 the same with the buffer ECC             39 min 23   18,581 s     4,774 MiB    nothing else on the machine
 the same with the autoencoder engine     43 min 8    20,293 s     4,897 MiB    nothing else on the machine
+the same with the fix of the buffer      57 min 36   27,427 s     5,424 MiB    nothing else on the machine
+path
 =======================================  ==========  ===========  ===========  ======================================
 
-In the run with the lists in build order, formal ended after 8 min 53 s, test after 24 min 4 and coverage after 33 min 14, and the register tests in Verilator ran last, alone on the machine for the final 6 minutes. The peak memory counts every process on the machine, and the largest single process held 2.4 GiB. In the run with turns, formal ended after 16 min 26 s, test after 21 min 59 and coverage after 32 min 54, and the last register test ended 6 minutes before the last top-level run. The CPU seconds of the checks, 29 and 32 minutes of 8 cores in the two runs, put the floor of ``.ci/run`` at about the half hour, because every run of the simulator also keeps helper threads busy, and half of them went into the top-level and register runs in Verilator (4,682 and 2,315 s of run time), where a register test takes 2 to 4 minutes against 26 seconds in the simulator. In the run with the buffer ECC, formal ended after 8 min 4 s, test after 25 min 14 and coverage after 39 min 23. It ran 250 runs in each simulator, 36 mutation rows and six proof tasks, where the run before the ECC had 214, 30 and five.
+In the run with the lists in build order, formal ended after 8 min 53 s, test after 24 min 4 and coverage after 33 min 14, and the register tests in Verilator ran last, alone on the machine for the final 6 minutes. The peak memory counts every process on the machine, and the largest single process held 2.4 GiB. In the run with turns, formal ended after 16 min 26 s, test after 21 min 59 and coverage after 32 min 54, and the last register test ended 6 minutes before the last top-level run. The CPU seconds of the checks, 29 and 32 minutes of 8 cores in the two runs, put the floor of ``.ci/run`` at about the half hour, because every run of the simulator also keeps helper threads busy, and half of them went into the top-level and register runs in Verilator (4,682 and 2,315 s of run time), where a register test takes 2 to 4 minutes against 26 seconds in the simulator. In the run with the buffer ECC, formal ended after 8 min 4 s, test after 25 min 14 and coverage after 39 min 23. It ran 250 runs in each simulator, 36 mutation rows and six proof tasks, where the run before the ECC had 214, 30 and five. In the run with the fix of the buffer path, mutants ended after 3 min 16 s, formal after 20 min 33 s, test after 39 min 18 and coverage after 57 min 36, with 278 runs in each simulator, 38 mutation rows and seven proof tasks. An earlier run of the same tree failed coverage on an exclusion whose lines had moved, after 55 min 35, and its coverage data passed once the exclusion followed its lines.
 
 Known gaps
 ----------
 
 - ``make coverage`` takes about two thirds of the CPU time of CI, and half of CI goes into the top-level and register runs in Verilator. The register tests run about six times as long there as in the simulator, and we have not found why.
 - The coverage runs draw their random numbers in Verilator, so from the same seeds they take other stimulus than the runs of ``make test``, and no coverage is counted on the simulator's runs.
-- Every formal property is proved only to a bound of 11 to 14 cycles from reset in CI, and to 14 to 22 cycles by ``make formal-deep``, short of its 30. Neither the k-induction of properties 1 to 4 nor PDR on any property has closed within its time limit (see `Formal proofs`_).
+- Every formal property is proved only to a bound of 11 to 22 cycles from reset in CI, and to 14 to 22 cycles by ``make formal-deep``, short of its 30. Neither the k-induction of properties 1 to 4 nor PDR on any property has closed within its time limit (see `Formal proofs`_).
 - The register file, the aligner and the buffer are laid out at reduced sizes (see Gandaki-CONC layout), so their routed netlists are proved and tested at those sizes only. The routed chip is proved only unit by unit, and no make target proves the synthesized chip as a whole.
 - The top-level netlist tests are seven runs of six tests, ``profiles`` on both builds, ``mode_each``, ``reset_chip``, ``ecc_counters`` and ``mode_buffer_reset`` on the default build and ``mode_minimal`` on the minimal build. They run without timing (``-nospecify``) and without forced upsets, and the only resets under traffic among them are the chip reset and the buffer resets of ``gate-compare``. The testbench reads the output words as two-state values, so outside ``gate-compare`` an x on ``out_word`` is caught only where it changes a compared value.
 - The packer, the allocator, the best-choice unit, the I2C target and the output formatter are proved with the x of their RTL as a don't-care. In the packer and the allocator it comes from a read of a three-entry array with the index 3, which neither the module index nor the grant outcome can hold. In the best-choice unit and the I2C target it appears only in the reference that synthesis writes and reaches no register, and in the formatter only in the assertion code.
