@@ -884,8 +884,7 @@ one pool, lists in build order           33 min 14   13,929 s     6,382 MiB    f
 one pool, runs of the lists take turns   32 min 54   15,562 s     4,972 MiB    nothing else on the machine
 the same with the buffer ECC             39 min 23   18,581 s     4,774 MiB    nothing else on the machine
 the same with the autoencoder engine     43 min 8    20,293 s     4,897 MiB    nothing else on the machine
-the same with the fix of the buffer      57 min 36   27,427 s     5,424 MiB    nothing else on the machine
-path
+the same with the buffer-path fix        57 min 36   27,427 s     5,424 MiB    nothing else on the machine
 =======================================  ==========  ===========  ===========  ======================================
 
 In the run with the lists in build order, formal ended after 8 min 53 s, test after 24 min 4 and coverage after 33 min 14, and the register tests in Verilator ran last, alone on the machine for the final 6 minutes. The peak memory counts every process on the machine, and the largest single process held 2.4 GiB. In the run with turns, formal ended after 16 min 26 s, test after 21 min 59 and coverage after 32 min 54, and the last register test ended 6 minutes before the last top-level run. The CPU seconds of the checks, 29 and 32 minutes of 8 cores in the two runs, put the floor of ``.ci/run`` at about the half hour, because every run of the simulator also keeps helper threads busy, and half of them went into the top-level and register runs in Verilator (4,682 and 2,315 s of run time), where a register test takes 2 to 4 minutes against 26 seconds in the simulator. In the run with the buffer ECC, formal ended after 8 min 4 s, test after 25 min 14 and coverage after 39 min 23. It ran 250 runs in each simulator, 36 mutation rows and six proof tasks, where the run before the ECC had 214, 30 and five. In the run with the fix of the buffer path, mutants ended after 3 min 16 s, formal after 20 min 33 s, test after 39 min 18 and coverage after 57 min 36, with 278 runs in each simulator, 38 mutation rows and seven proof tasks. An earlier run of the same tree failed coverage on an exclusion whose lines had moved, after 55 min 35, and its coverage data passed once the exclusion followed its lines.
