@@ -13,6 +13,7 @@ package gdk_pkg;
     bit          best_choice;
     bit          super_cell;
     bit          repeater;
+    bit          autoencoder;
   } gdk_cfg_t;
 
   // A unit laid out alone may be reduced to fewer modules or a smaller buffer
@@ -33,7 +34,8 @@ package gdk_pkg;
       max_words: 21,
       best_choice: 1'b1,
       super_cell: 1'b1,
-      repeater: 1'b1
+      repeater: 1'b1,
+      autoencoder: 1'b1
   };
 
   // Builds not selected here are still named by the file lists and the tests
@@ -48,7 +50,8 @@ package gdk_pkg;
       max_words: 21,
       best_choice: 1'b0,
       super_cell: 1'b0,
-      repeater: 1'b0
+      repeater: 1'b0,
+      autoencoder: 1'b0
   };
 
   // Allocator and buffer only, with 12 cells to keep every packet within 6 words
@@ -63,7 +66,8 @@ package gdk_pkg;
       max_words: 6,
       best_choice: 1'b0,
       super_cell: 1'b0,
-      repeater: 1'b0
+      repeater: 1'b0,
+      autoencoder: 1'b0
   };
   /* verilator lint_on UNUSEDPARAM */
 
@@ -143,7 +147,7 @@ package gdk_pkg;
   // AUTOENCODER
   // Cell c is pixel ((c mod 16) div 4, c mod 4) of channel c div 16. Convolution output
   // 4 * filter + 2 * row + column is dense input of the same number.
-  // The builds do not contain the engine yet, which is linted alone, so they leave these unread.
+  // The minimal build leaves the engine out and with it most of these.
   /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned AeChannels = 3;
   localparam int unsigned AeSide = 4;  // pixels per row and per column of a channel
@@ -187,6 +191,19 @@ package gdk_pkg;
 
   // Latent fields of one module, field 0 first, held in a + 8 and a + 9
   typedef struct packed {logic [AeFields-1:0][FieldW-1:0] field;} gdk_ae_out_t;
+
+  localparam logic [AeWidthW-1:0] AeWidthReset = 4'd4;
+
+  // Latent fields of every module
+  typedef struct packed {gdk_ae_out_t [MaxModules-1:0] mod;} gdk_ae_fields_t;
+
+  // Latent width in use, 0 taken as 1 and above 8 as 8
+  function automatic logic [AeWidthW-1:0] ae_width_used(input logic [AeWidthW-1:0] width);
+    if (width == '0) begin
+      return AeWidthW'(1);
+    end
+    return (width > AeWidthW'(AeMaxWidth)) ? AeWidthW'(AeMaxWidth) : width;
+  endfunction
 
   // Packet count of a latent width, ceil(16 W / 13)
   function automatic logic [CountW-1:0] ae_count(input logic [AeWidthW-1:0] width);
@@ -286,6 +303,10 @@ package gdk_pkg;
     logic [MaxModules-1:0][MaxCells-1:0] mask;
     logic [BcCountW-1:0]                 bc_count;
     logic [RptPeriodW-1:0]               rpt_period;
+    logic [MaxModules-1:0]               ae_select;    // zero where the mode is not built
+    logic [AeWidthW-1:0]                 ae_width;     // W in use, 1 to 8
+    logic [AeShift1W-1:0]                ae_shift1;
+    logic [AeShift2W-1:0]                ae_shift2;
   } gdk_ctrl_t;
 
   // CROSSING TOKEN AND ALIGNED WORDS
@@ -297,6 +318,10 @@ package gdk_pkg;
     logic [MaxModules-1:0][MaxCells-1:0] mask;
     logic [BcCountW-1:0] bc_count;
     logic [RptPeriodW-1:0] rpt_period;
+    logic [MaxModules-1:0] ae_select;
+    logic [AeWidthW-1:0] ae_width;
+    logic [AeShift1W-1:0] ae_shift1;
+    logic [AeShift2W-1:0] ae_shift2;
   } gdk_token_t;
 
   typedef struct packed {
@@ -335,6 +360,8 @@ package gdk_pkg;
     gdk_mode_e                      mode;
     logic [BcCountW-1:0]            bc_count;
     logic [RptPeriodW-1:0]          rpt_period;
+    logic                           ae_select;  // autoencoder packet, whatever mode holds
+    logic [AeWidthW-1:0]            ae_width;
   } gdk_sel_module_t;
 
   typedef struct packed {
@@ -661,6 +688,7 @@ package gdk_pkg;
 
   // Configuration error causes
   typedef struct packed {
+    logic ae_width_range;
     logic k_range;
     logic n_range;
     logic lane_range;
@@ -713,6 +741,10 @@ package gdk_pkg;
   localparam logic [RegAddrW-1:0] RegBcCount = 16'h0016;
   localparam logic [RegAddrW-1:0] RegRptPeriod = 16'h0017;
   localparam logic [RegAddrW-1:0] RegEccInject = 16'h0018;  // 4 bytes
+  localparam logic [RegAddrW-1:0] RegAeSelect = 16'h001C;
+  localparam logic [RegAddrW-1:0] RegAeWidth = 16'h001D;
+  localparam logic [RegAddrW-1:0] RegAeShift1 = 16'h001E;
+  localparam logic [RegAddrW-1:0] RegAeShift2 = 16'h001F;
   localparam logic [RegAddrW-1:0] RegReservation = 16'h0020;  // 2 bytes a module
   localparam logic [RegAddrW-1:0] RegCap = 16'h0028;  // 2 bytes a module
   localparam logic [RegAddrW-1:0] RegMask = 16'h0030;  // 6 bytes a module, 8 apart
@@ -735,6 +767,10 @@ package gdk_pkg;
   localparam logic [RegAddrW-1:0] RegSnapBunch = 16'h0990;
   localparam logic [RegAddrW-1:0] RegSnapOrbit = 16'h0994;
   localparam logic [RegAddrW-1:0] RegSnapXid = 16'h0998;
+  localparam logic [RegAddrW-1:0] RegAeConvWeight = 16'h1000;  // 1 byte, 27 f + 9 k + 3 i + j
+  localparam logic [RegAddrW-1:0] RegAeConvBias = 16'h1100;  // 2 bytes a filter
+  localparam logic [RegAddrW-1:0] RegAeDenseWeight = 16'h1200;  // 1 byte, 32 n + o
+  localparam logic [RegAddrW-1:0] RegAeDenseBias = 16'h1400;  // 2 bytes a latent
 
   // Offsets kept for software and the testbench
   /* verilator lint_off UNUSEDPARAM */
@@ -748,6 +784,6 @@ package gdk_pkg;
   /* verilator lint_on UNUSEDPARAM */
 
   localparam logic [RegDataW-1:0] ChipIdValue = 8'h47;
-  localparam logic [RegDataW-1:0] RevisionValue = 8'h02;
+  localparam logic [RegDataW-1:0] RevisionValue = 8'h03;
 
 endpackage
