@@ -438,7 +438,7 @@ Access is ``RW``, ``RO``, ``W1C`` (write 1 to clear) or ``RL`` (read only, latch
 Address              Name                   Bytes  Access  Reset         Description
 ===================  =====================  =====  ======  ============  ===============================================
 ``0x0000``           ``ChipId``             1      RO      ``0x47``      Chip identifier
-``0x0001``           ``Revision``           1      RO      ``0x02``      Design revision
+``0x0001``           ``Revision``           1      RO      ``0x03``      Design revision
 ``0x0002``           ``Build``              1      RO      build         Modes built, see the fields below
 ``0x0010``           ``Enable``             1      RW      ``0x07``      Module enables, bit ``m``, staged
 ``0x0011``           ``OutLanes``           1      RW      12            Output lane count ``L``, bits 3:0, staged
@@ -449,6 +449,10 @@ Address              Name                   Bytes  Access  Reset         Descrip
 ``0x0016``           ``BcCount``            1      RW      16            Best-choice count ``N``, bits 4:0
 ``0x0017``           ``RptPeriod``          1      RW      1             Repeater period ``k`` in crossings
 ``0x0018``           ``EccInject``          4      RW      0             Buffer ECC injection, see `Injection`_
+``0x001C``           ``AeSelect``           1      RW      ``0x00``      Autoencoder select, bit ``m``
+``0x001D``           ``AeWidth``            1      RW      4             Latent width ``W``, bits 3:0
+``0x001E``           ``AeShift1``           1      RW      0             ``Shift1``, bits 3:0
+``0x001F``           ``AeShift2``           1      RW      0             ``Shift2``, bits 4:0
 ``0x0020 + 2m``      ``Reservation[m]``     2      RW      64            ``R[m]``, 9 bits, staged
 ``0x0028 + 2m``      ``Cap[m]``             2      RW      96            ``C[m]``, 9 bits, staged
 ``0x0030 + 8m``      ``Mask[m]``            6      RW      0             Bit ``c`` masks cell ``c``
@@ -476,9 +480,13 @@ Address              Name                   Bytes  Access  Reset         Descrip
 ``0x0990``           ``SnapBunch``          2      RL      0             Bunch number at the snapshot
 ``0x0994``           ``SnapOrbit``          4      RL      0             Orbit number at the snapshot
 ``0x0998``           ``SnapXid``            1      RO      0             Crossing id at the snapshot
+``0x1000 + w``       ``AeConvWeight[w]``    1      RW      0             ``K[f][k][i][j]`` with ``w = 27f + 9k + 3i + j``, bits 5:0
+``0x1100 + 2f``      ``AeConvBias[f]``      2      RW      0             ``B1[f]``, 16 bits
+``0x1200 + w``       ``AeDenseWeight[w]``   1      RW      0             ``V[n][o]`` with ``w = 32n + o``, bits 5:0
+``0x1400 + 2n``      ``AeDenseBias[n]``     2      RW      0             ``B2[n]``, 16 bits
 ===================  =====================  =====  ======  ============  ===============================================
 
-``m`` runs from 0 to 2, ``c`` from 0 to 47 and ``i`` as stated.
+``m`` runs from 0 to 2, ``c`` from 0 to 47, ``f`` from 0 to 7, ``n`` from 0 to 15 and ``i`` and ``w`` as stated. The weights and biases of the autoencoder are two's complement and are held in the default build only. In the minimal build their addresses are unmapped.
 
 =================  =====  =================================================================
 Register           Bits   Field
@@ -486,10 +494,13 @@ Register           Bits   Field
 ``Build``          0      best-choice mode built
 ``Build``          1      super-trigger-cell mode built
 ``Build``          2      repeater mode built
+``Build``          3      autoencoder mode built
 ``Mode``           1:0    module 0, threshold 0, best choice 1, super trigger cell 2,
                           repeater 3
 ``Mode``           3:2    module 1
 ``Mode``           5:4    module 2
+``AeSelect``       2:0    bit ``m`` puts module ``m`` in the autoencoder mode, whatever
+                          ``Mode`` holds
 ``EccInject``      5:0    ``index``, word of the write group, 0 to 41
 ``EccInject``      13:8   ``first``, entry bit
 ``EccInject``      21:16  ``second``, entry bit, used with ``two``
@@ -508,9 +519,10 @@ Register           Bits   Field
 ``ConfigError``    3      lane count outside 1 to 12
 ``ConfigError``    4      best-choice count outside 1 to 16
 ``ConfigError``    5      repeater period 0
+``ConfigError``    6      latent width ``W`` outside 1 to 8
 =================  =====  =================================================================
 
-``ConfigError`` bits 0, 1 and 3 are computed from the staged enables, lane count, reservations and caps, with ``T`` and ``H`` for the staged lane count, and software sees a bad setting before it applies it. ``ConfigError``, ``Status`` bit 0 and the status word follow a write two cycles after its commit cycle. ``Build`` reads ``0x07`` in the default build and ``0x00`` in the minimal build.
+``ConfigError`` bits 0, 1 and 3 are computed from the staged enables, lane count, reservations and caps, with ``T`` and ``H`` for the staged lane count, and software sees a bad setting before it applies it. ``ConfigError``, ``Status`` bit 0 and the status word follow a write two cycles after its commit cycle. ``Build`` reads ``0x0F`` in the default build and ``0x00`` in the minimal build.
 
 Multi-byte registers
 ~~~~~~~~~~~~~~~~~~~~
@@ -540,6 +552,10 @@ Register                              A write applies to
 ``RefLatency``                        the next link reset that acts in a crossing beginning after ``t``
 ``LockGood``, ``LockBad``             every lane decision from cycle ``t + 2`` on
 ``Mode``, ``BcCount``, ``RptPeriod``  every crossing with ``a >= t + 2``, every module included
+``AeSelect``, ``AeWidth``,            every crossing with ``a >= t + 2``, every module included
+``AeShift1``, ``AeShift2``
+``AeConvWeight``, ``AeConvBias``      every crossing with ``a >= t - 1``
+``AeDenseWeight``, ``AeDenseBias``    every crossing with ``a >= t - 3``
 ``Mask``                              every crossing with ``a >= t + 2``, for selection and the sum
 ``Gain``                              every crossing with ``a >= t + 2``
 ``Threshold``                         every crossing with ``a >= t``
@@ -549,6 +565,8 @@ Register                              A write applies to
 ====================================  ===================================================================
 
 A crossing therefore never mixes two settings of a gain, threshold or mask. A read of a staged register returns the staged value, not the active one.
+
+The autoencoder reads its convolution weights and biases in two cycles of a crossing and its dense weights and biases in two later ones, and a weight or bias must not change between the two. A weight or bias commit is therefore held until the end of the first cycle after ``t`` that begins a crossing, and the weight set takes it there, so the rows above hold whatever the phase of ``t``. One crossing may thus use the new convolution set with the old dense set, and software that loads a whole set either clears ``AeSelect`` first or accepts that crossings during the load mix the two sets. Two weight or bias commits must be at least three cycles apart. An I2C byte takes far longer, so they never meet.
 
 Reset
 ~~~~~
@@ -568,9 +586,12 @@ Best choice               the first ``N`` cells in rank order     ``N``, 1 to 16
 Super trigger cell        one per group of four cells             12                                   6
 Repeater, sending         48 raw codes in 26 fields               26                                   12
 Repeater, not sending     none                                    0                                    1
+Autoencoder               16 latent values of ``W`` bits          ``ceil(16 W / 13)``, 2 to 10         2 to 5
 ========================  ======================================  ===================================  =================
 
-A ``Mode`` value whose mode is not built selects threshold mode for that module and sets ``ConfigError`` bit 2. The ``Build`` register tells which modes are built.
+A set bit of ``AeSelect`` puts its module in the autoencoder mode, and ``Mode`` then does not matter for it. ``AeSelect``, ``AeWidth``, ``AeShift1`` and ``AeShift2`` travel with the crossing like ``Mode``. A ``W`` of 0 is taken as 1 and one above 8 as 8, and either sets ``ConfigError`` bit 6.
+
+A ``Mode`` value whose mode is not built selects threshold mode for that module and sets ``ConfigError`` bit 2. So does a set ``AeSelect`` bit in the minimal build. The ``Build`` register tells which modes are built.
 
 Best choice
 ~~~~~~~~~~~
@@ -696,6 +717,10 @@ Where two requests meet on one register or resource, the outcome is fixed as bel
      - Every cell of a crossing sees either the old or the new value, by the rules of `When a write applies`_. A threshold write applies one crossing earlier than a gain write committed in the same cycle.
    * - Two gain or threshold commits
      - They must be at least two cycles apart. An I2C byte takes far longer, so they never meet.
+   * - Autoencoder weight or bias write while the engine reads it
+     - Each layer of a crossing sees either the old or the new value, by the rules of `When a write applies`_. The convolution of a crossing may see the new value while its dense layer sees the old one.
+   * - ``AeSelect`` set together with a ``Mode`` value for one module
+     - The module is in the autoencoder mode. ``Mode`` applies again from the first crossing after ``AeSelect`` is cleared.
    * - Writes to the bytes of two multi-byte registers interleaved
      - The shadow is shared, so a commit takes whatever the shadow holds. The order is the software's duty.
    * - Reads of two ``RL`` registers interleaved
