@@ -8,7 +8,8 @@ module gdk_packer
     parameter type rsp_t = gdk_alloc_rsp_t,
     parameter type wr_t = gdk_buf_wr_t,
     parameter type fields_t = gdk_mode_fields_t,
-    parameter type send_t = gdk_rpt_send_t
+    parameter type send_t = gdk_rpt_send_t,
+    parameter type ae_t = gdk_ae_fields_t
 ) (
     input  logic    clk,
     // The assertions read the reset in disable iff, which is not a second reset path.
@@ -22,6 +23,7 @@ module gdk_packer
     input  fields_t super_fields,
     input  fields_t repeat_fields,
     input  send_t   rpt_send,
+    input  ae_t     ae_fields,
     // verilator lint_on UNUSEDSIGNAL
     output req_t    alloc_req,
     input  rsp_t    alloc_rsp,
@@ -34,6 +36,7 @@ module gdk_packer
   typedef struct packed {
     logic [ModuleW-1:0]  module_index;
     gdk_mode_e           mode;
+    logic                autoencoder;   // latent fields, whatever mode holds
     logic [XidW-1:0]     xid;
     logic                error;
     logic [SumCodeW-1:0] sum_code;
@@ -51,10 +54,12 @@ module gdk_packer
 
   // PACKET COUNT
   gdk_mode_e [MaxModules-1:0]             module_mode;
+  logic      [MaxModules-1:0]             module_autoencoder;
   logic      [MaxModules-1:0][CountW-1:0] module_count;
 
   always_comb begin
     for (int unsigned m = 0; m < MaxModules; m++) begin
+      module_autoencoder[m] = CFG.autoencoder && sel.mod[m].ae_select;
       // The register file already maps a mode that is not built to threshold. Folding it again
       // here lets synthesis drop the unused paths.
       module_mode[m] = mode_built(CFG, sel.mod[m].mode) ? sel.mod[m].mode : MODE_THRESHOLD;
@@ -64,6 +69,9 @@ module gdk_packer
         MODE_REPEATER:    module_count[m] = rpt_send.send[m] ? CountW'(RptFields) : '0;
         default:          module_count[m] = sel.mod[m].count;
       endcase
+      if (module_autoencoder[m]) begin
+        module_count[m] = ae_count(sel.mod[m].ae_width);
+      end
     end
   end
 
@@ -103,11 +111,13 @@ module gdk_packer
     pipe_valid[0] = sel.valid || second;
     pipe_module[0] = second ? sel.mod[2] : sel.mod[0];
     pipe_mode[0] = second ? module_mode[2] : module_mode[0];
+    pipe_head[0].autoencoder = second ? module_autoencoder[2] : module_autoencoder[0];
     pipe_count[0] = second ? module_count[2] : module_count[0];
     pipe_head[0].module_index = second ? ModuleW'(2) : ModuleW'(0);
     pipe_valid[1] = sel.valid;
     pipe_module[1] = sel.mod[1];
     pipe_mode[1] = module_mode[1];
+    pipe_head[1].autoencoder = module_autoencoder[1];
     pipe_count[1] = module_count[1];
     pipe_head[1].module_index = ModuleW'(1);
 
@@ -199,10 +209,16 @@ module gdk_packer
         MODE_SUPER_CELL:  mode_field = super_fields.field[compact_head[pipe].module_index];
         default:          mode_field = repeat_fields.field[compact_head[pipe].module_index];
       endcase
+      if (CFG.autoencoder && compact_head[pipe].autoencoder) begin
+        mode_field = '0;
+        for (int unsigned f = 0; f < AeFields; f++) begin
+          mode_field[f] = ae_fields.mod[compact_head[pipe].module_index].field[f];
+        end
+      end
 
       // Fields past the count are cleared here, so a mode unit need not clear them itself.
       pack_field[pipe] = compact_field[pipe];
-      if (compact_head[pipe].mode != MODE_THRESHOLD) begin
+      if (compact_head[pipe].mode != MODE_THRESHOLD || compact_head[pipe].autoencoder) begin
         pack_field[pipe] = '0;
         for (int unsigned f = 0; f < ModeFields; f++) begin
           if (CountW'(f) < compact_head[pipe].count) begin
@@ -328,6 +344,37 @@ module gdk_packer
   assert property (@(posedge clk) disable iff (!rst_n)
     (write_valid[0] ? int'(write_len[0]) : 0) + (write_valid[1] ? int'(write_len[1]) : 0)
       <= 2 * MaxWords);
+
+  if (CFG.autoencoder) begin : g_autoencoder_check
+    logic [MaxModules-1:0] request_autoencoder;  // modules in the mode of the request
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        request_autoencoder <= '0;
+      end else begin
+        request_autoencoder <= sel.valid ? module_autoencoder : '0;
+      end
+    end
+
+    for (genvar m = 0; m < MaxModules; m++) begin : g_module
+      autoencoder_width_used :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        sel.valid && module_autoencoder[m] |->
+          sel.mod[m].ae_width >= 1 && sel.mod[m].ae_width <= AeWidthW'(AeMaxWidth));
+
+      autoencoder_request_limit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        alloc_req.valid && request_autoencoder[m] |->
+          alloc_req.words[m] <= PacketWords[AeFields]);
+    end
+
+    for (genvar pipe = 0; pipe < Pipes; pipe++) begin : g_pipe
+      autoencoder_count_limit :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        compact_valid[pipe] && compact_head[pipe].autoencoder |->
+          compact_head[pipe].count <= CountW'(AeFields));
+    end
+  end
 
   for (genvar pipe = 0; pipe < Pipes; pipe++) begin : g_len_check
     length_matches_count :
