@@ -1,11 +1,13 @@
 module tb_gdk_packer;
   import gdk_pkg::*;
+  `include "gdk_tb_ae.svh"
 
   localparam int unsigned RequestDelay = 1;
   localparam int unsigned FirstGroupDelay = 4;
   localparam int unsigned SecondGroupDelay = 5;
   localparam int unsigned ResponseDelay = 2;
   localparam int unsigned WatchdogCycles = 1000000;
+  localparam int unsigned Latents = 16;
 
   logic             clk;
   logic             rst_n;
@@ -17,6 +19,7 @@ module tb_gdk_packer;
   gdk_mode_fields_t super_fields;
   gdk_mode_fields_t repeat_fields;
   gdk_rpt_send_t    rpt_send;
+  gdk_ae_fields_t   ae_fields;
 
   gdk_packer #(
       .CFG(GDK_CFG_DEFAULT)
@@ -28,6 +31,7 @@ module tb_gdk_packer;
       .super_fields(super_fields),
       .repeat_fields(repeat_fields),
       .rpt_send(rpt_send),
+      .ae_fields(ae_fields),
       .alloc_req(alloc_req),
       .alloc_rsp(alloc_rsp),
       .buf_wr(buf_wr)
@@ -58,6 +62,8 @@ module tb_gdk_packer;
     gdk_mode_fields_t                 best;
     gdk_mode_fields_t                 super_cell;
     gdk_mode_fields_t                 repeated;
+    bit [7:0]                         latent[MaxModules][Latents];
+    gdk_ae_fields_t                   ae;
   } crossing_t;
 
   crossing_t   crossings      [$];
@@ -93,8 +99,15 @@ module tb_gdk_packer;
     end
   endfunction
 
+  function automatic int unsigned latent_count(input int unsigned width);
+    return (Latents * width + 12) / 13;
+  endfunction
+
   // Count and fields of a fixed-length mode, from the rules of the packet formats
   function automatic int unsigned mode_count(input crossing_t crossing, input int unsigned m);
+    if (crossing.mod[m].ae_select) begin
+      return latent_count(crossing.mod[m].ae_width);
+    end
     case (crossing.mod[m].mode)
       MODE_BEST_CHOICE: begin
         if (crossing.mod[m].bc_count == 0) return 1;
@@ -130,7 +143,14 @@ module tb_gdk_packer;
     push_bits(stream, 0, 1);
     push_bits(stream, 32'(sum_code(module_in.sum)), 8);
     push_bits(stream, kept, 6);
-    if (!truncated && module_in.mode != MODE_THRESHOLD) begin
+    if (!truncated && module_in.ae_select) begin
+      for (int unsigned n = 0; n < Latents; n++) begin
+        push_bits(stream, 32'(crossing.latent[module_index][n]), module_in.ae_width);
+      end
+      while (stream.size() < 22 + 13 * kept) begin
+        stream.push_back(1'b0);
+      end
+    end else if (!truncated && module_in.mode != MODE_THRESHOLD) begin
       for (int unsigned index = 0; index < kept; index++) begin
         push_bits(stream, 32'(mode_field(crossing, module_index, index)), FieldW);
       end
@@ -194,6 +214,8 @@ module tb_gdk_packer;
     module_out.mode = gdk_mode_e'($urandom_range(3));
     module_out.bc_count = 5'($urandom());
     module_out.rpt_period = 8'($urandom());
+    module_out.ae_select = ($urandom_range(99) < 30);
+    module_out.ae_width = module_out.ae_select ? 4'($urandom_range(1, 8)) : 4'($urandom());
     return module_out;
   endfunction
 
@@ -207,14 +229,52 @@ module tb_gdk_packer;
     return fields;
   endfunction
 
+  function automatic gdk_ae_fields_t random_ae_fields();
+    gdk_ae_fields_t fields;
+    for (int unsigned m = 0; m < MaxModules; m++) begin
+      for (int unsigned f = 0; f < AeFields; f++) begin
+        fields.mod[m].field[f] = FieldW'($urandom());
+      end
+    end
+    return fields;
+  endfunction
+
+  // Latents of W bits with the extreme values drawn often
+  function automatic logic [7:0] random_latent(input int unsigned width);
+    if ($urandom_range(3) == 0) begin
+      return '0;
+    end
+    if ($urandom_range(2) == 0) begin
+      return 8'((1 << width) - 1);
+    end
+    return 8'($urandom_range((1 << width) - 1));
+  endfunction
+
+  // Fields as the engine's model packs them, with random bits past the count, which the packer
+  // must clear
+  function automatic void place_latents(ref crossing_t crossing, input int unsigned m);
+    bit [FieldW-1:0] field[$];
+    for (int unsigned n = 0; n < Latents; n++) begin
+      crossing.latent[m][n] = random_latent(crossing.mod[m].ae_width);
+    end
+    gdk_tb_ae::fields(crossing.latent[m], crossing.mod[m].ae_width, field);
+    foreach (field[f]) begin
+      crossing.ae.mod[m].field[f] = field[f];
+    end
+  endfunction
+
   function automatic crossing_t random_crossing();
     crossing_t crossing;
+    crossing.ae = random_ae_fields();
     for (int unsigned m = 0; m < MaxModules; m++) begin
       crossing.mod[m] = random_module();
       crossing.write[m] = (profile == "full") || ($urandom_range(99) < 85);
       crossing.truncate[m] = (profile != "full") && ($urandom_range(99) < 25);
       crossing.error[m] = ($urandom_range(99) < 15);
       crossing.send[m] = ($urandom_range(1) == 0);
+      if (crossing.mod[m].ae_select) begin
+        place_latents(crossing, m);
+      end
     end
     crossing.best = random_fields();
     crossing.super_cell = random_fields();
@@ -228,10 +288,23 @@ module tb_gdk_packer;
   int unsigned packets;
   int unsigned truncated_packets;
   int unsigned mode_packets[4];
+  int unsigned latent_packets[9];  // by W, full packets
+  int unsigned latent_truncated[9];
 
   function automatic void fail(input string message);
     failures++;
     $error("%s", message);
+  endfunction
+
+  function automatic void count_packet(input crossing_t crossing, input int unsigned m);
+    truncated_packets += crossing.truncate[m];
+    if (!crossing.mod[m].ae_select) begin
+      mode_packets[crossing.mod[m].mode]++;
+    end else if (crossing.truncate[m]) begin
+      latent_truncated[crossing.mod[m].ae_width]++;
+    end else begin
+      latent_packets[crossing.mod[m].ae_width]++;
+    end
   endfunction
 
   function automatic void check_request();
@@ -306,8 +379,7 @@ module tb_gdk_packer;
       for (int unsigned m = 0; m < 2; m++) begin
         if (crossing.write[m]) begin
           expected.packet[m] = build_packet(crossing, m, crossing.truncate[m], crossing.error[m]);
-          truncated_packets += crossing.truncate[m];
-          mode_packets[crossing.mod[m].mode]++;
+          count_packet(crossing, m);
         end
       end
     end else if (started_at.exists(cycle - SecondGroupDelay)) begin
@@ -316,8 +388,7 @@ module tb_gdk_packer;
       where = $sformatf("crossing %0d group 2", number);
       if (crossing.write[2]) begin
         expected.packet[0] = build_packet(crossing, 2, crossing.truncate[2], crossing.error[2]);
-        truncated_packets += crossing.truncate[2];
-        mode_packets[crossing.mod[2].mode]++;
+        count_packet(crossing, 2);
       end
     end
     check_packet(buf_wr.packet[0], expected.packet[0], {where, " packet 0"});
@@ -349,6 +420,7 @@ module tb_gdk_packer;
     best_fields   = random_fields();
     super_fields  = random_fields();
     repeat_fields = random_fields();
+    ae_fields     = random_ae_fields();
     rpt_send.send = MaxModules'($urandom());
     if (started_at.exists(cycle)) begin
       rpt_send.send = crossings[started_at[cycle]].send;
@@ -360,12 +432,14 @@ module tb_gdk_packer;
         best_fields.field[m]   = crossings[started_at[cycle-3]].best.field[m];
         super_fields.field[m]  = crossings[started_at[cycle-3]].super_cell.field[m];
         repeat_fields.field[m] = crossings[started_at[cycle-3]].repeated.field[m];
+        ae_fields.mod[m]       = crossings[started_at[cycle-3]].ae.mod[m];
       end
     end
     if (started_at.exists(cycle - 4)) begin
       best_fields.field[2]   = crossings[started_at[cycle-4]].best.field[2];
       super_fields.field[2]  = crossings[started_at[cycle-4]].super_cell.field[2];
       repeat_fields.field[2] = crossings[started_at[cycle-4]].repeated.field[2];
+      ae_fields.mod[2]       = crossings[started_at[cycle-4]].ae.mod[2];
     end
   endfunction
 
@@ -430,11 +504,21 @@ module tb_gdk_packer;
         fail($sformatf("no packet in mode %0d", mode));
       end
     end
+    for (int unsigned width = 1; width <= 8; width++) begin
+      if (latent_packets[width] == 0) begin
+        fail($sformatf("no full autoencoder packet of width %0d", width));
+      end
+      if (profile != "full" && latent_truncated[width] == 0) begin
+        fail($sformatf("no truncated autoencoder packet of width %0d", width));
+      end
+    end
     if (failures != 0) begin
       $fatal(1, "%0d failures", failures);
     end
-    $display("packets %0d, truncated %0d, by mode %0d/%0d/%0d/%0d", packets, truncated_packets,
-             mode_packets[0], mode_packets[1], mode_packets[2], mode_packets[3]);
+    $display(
+        "packets %0d, truncated %0d, by mode %0d/%0d/%0d/%0d, autoencoder %0d full %0d truncated",
+        packets, truncated_packets, mode_packets[0], mode_packets[1], mode_packets[2],
+        mode_packets[3], latent_packets.sum(), latent_truncated.sum());
     $display("TEST PASSED: gdk_packer_%s checks=%0d", profile, checks);
     $finish;
   end
