@@ -7,6 +7,7 @@ rtl/gdk_tmr_copy.sv
 rtl/gdk_tmr_reg.sv
 rtl/gdk_regfile_status.sv
 rtl/gdk_regfile.sv
+rtl/gdk_regfile_ae.sv
 rtl/gdk_lane_align.sv
 rtl/gdk_aligner.sv
 rtl/gdk_cell_cal.sv

@@ -5,7 +5,8 @@ module gdk_regfile
     parameter gdk_cfg_t CFG = GDK_CFG_DEFAULT,
     parameter type req_t = gdk_reg_req_t,
     parameter type rsp_t = gdk_reg_rsp_t,
-    parameter type ctrl_t = gdk_ctrl_t
+    parameter type ctrl_t = gdk_ctrl_t,
+    parameter type ae_weights_t = gdk_ae_weights_t
 ) (
     input  logic                                           clk,
     input  logic                                           rst_n,
@@ -16,6 +17,7 @@ module gdk_regfile
     input  req_t                                           reg_req,
     output rsp_t                                           reg_rsp,
     output ctrl_t                                          ctrl,
+    output ae_weights_t                                    ae_weights,
     output logic               [TotalCells-1:0][GainW-1:0] gain,
     output logic               [TotalCells-1:0][ ThrW-1:0] threshold,
     input  logic                                           buffer_apply,
@@ -36,11 +38,16 @@ module gdk_regfile
   localparam int unsigned ShadowBytes = 5;
   localparam int unsigned CellIndexW = 8;
   localparam int unsigned ModeW = ModeCodeW * MaxModules;
-  localparam int unsigned ControlRegs = 12 + 5 * MaxModules;
-  localparam int unsigned InjectUpset = ControlRegs - 1;
-  localparam int unsigned UpsetGroups = 1 + 2 * MaxModules;
+  localparam int unsigned ControlRegs = 16 + 5 * MaxModules;
+  localparam int unsigned InjectUpset = 11 + 5 * MaxModules;
+  localparam int unsigned AeUpset = InjectUpset + 1;
+  localparam int unsigned AeRegs = AeFilters * AeChannels * AeKernel * AeKernel
+      + AeLatents * AeConvOutputs + AeFilters + AeLatents;
+  localparam int unsigned AeGroups = (AeRegs + MaxCells - 1) / MaxCells;
+  localparam int unsigned UpsetGroups = 1 + 2 * MaxModules + AeGroups;
   localparam int unsigned GroupCountW = 6;
-  localparam int unsigned UpsetSumW = 9;
+  localparam int unsigned UpsetSumW = $clog2(ControlRegs + 2 * TotalCells + AeRegs + 1);
+  localparam int unsigned UpsetLeaves = 2 ** $clog2(UpsetGroups);
   localparam int unsigned LaneCounts = 2 ** LaneCountW;
   localparam logic [2:0] LastMaskByte = 3'(MaxCells / RegDataW - 1);
 
@@ -52,6 +59,9 @@ module gdk_regfile
   localparam logic [ModeW-1:0] ModeReset = '0;
   localparam logic [BcCountW-1:0] BcCountReset = 5'd16;
   localparam logic [RptPeriodW-1:0] RptPeriodReset = 8'd1;
+  localparam logic [MaxModules-1:0] AeSelectReset = '0;
+  localparam logic [AeShift1W-1:0] AeShift1Reset = '0;
+  localparam logic [AeShift2W-1:0] AeShift2Reset = '0;
   localparam logic [OccW-1:0] ReservationReset = 9'd64;
   localparam logic [OccW-1:0] CapReset = 9'd96;
   localparam logic [GainW-1:0] GainReset = GainW'(GainUnity);
@@ -120,6 +130,7 @@ module gdk_regfile
   // One shadow serves every multi-byte register, indexed by byte position.
   logic [ShadowBytes-1:0][RegDataW-1:0] shadow;
   logic                                 shadow_write;
+  logic                                 ae_shadow_write;
   logic [            2:0]               shadow_byte;
   logic [       OccW-1:0]               occupancy_word;
   logic [      GainW-1:0]               gain_word;
@@ -131,7 +142,7 @@ module gdk_regfile
     shadow_byte  = '0;
     if (write_request) begin
       if ((reservation_hit && !reservation_offset[0]) || (cap_hit && !cap_offset[0])
-          || (gain_hit && !gain_offset[0])) begin
+          || (gain_hit && !gain_offset[0]) || ae_shadow_write) begin
         shadow_write = 1'b1;
       end
       if (threshold_hit && (threshold_offset[1:0] != 2'd3)) begin
@@ -179,6 +190,10 @@ module gdk_regfile
   logic [ MaxModules-1:0][    OccW-1:0] cap_staged;
   logic [ MaxModules-1:0][    OccW-1:0] cap_active;
   logic [ MaxModules-1:0][MaxCells-1:0] mask;
+  logic [ MaxModules-1:0]               ae_select;
+  logic [   AeWidthW-1:0]               ae_width;
+  logic [  AeShift1W-1:0]               ae_shift1;
+  logic [  AeShift2W-1:0]               ae_shift2;
   logic [ControlRegs-1:0]               control_upset;
 
   gdk_tmr_reg #(
@@ -311,6 +326,54 @@ module gdk_regfile
       .load_value(wdata),
       .value(rpt_period),
       .upset(control_upset[10])
+  );
+
+  gdk_tmr_reg #(
+      .WIDTH(MaxModules),
+      .RESET_VALUE(AeSelectReset)
+  ) u_ae_select (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(write_request && (address == RegAeSelect)),
+      .load_value(wdata[MaxModules-1:0]),
+      .value(ae_select),
+      .upset(control_upset[AeUpset])
+  );
+
+  gdk_tmr_reg #(
+      .WIDTH(AeWidthW),
+      .RESET_VALUE(AeWidthReset)
+  ) u_ae_width (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(write_request && (address == RegAeWidth)),
+      .load_value(wdata[AeWidthW-1:0]),
+      .value(ae_width),
+      .upset(control_upset[AeUpset+1])
+  );
+
+  gdk_tmr_reg #(
+      .WIDTH(AeShift1W),
+      .RESET_VALUE(AeShift1Reset)
+  ) u_ae_shift1 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(write_request && (address == RegAeShift1)),
+      .load_value(wdata[AeShift1W-1:0]),
+      .value(ae_shift1),
+      .upset(control_upset[AeUpset+2])
+  );
+
+  gdk_tmr_reg #(
+      .WIDTH(AeShift2W),
+      .RESET_VALUE(AeShift2Reset)
+  ) u_ae_shift2 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .load(write_request && (address == RegAeShift2)),
+      .load_value(wdata[AeShift2W-1:0]),
+      .value(ae_shift2),
+      .upset(control_upset[AeUpset+3])
   );
 
   for (genvar m = 0; m < MaxModules; m++) begin : g_module
@@ -473,8 +536,40 @@ module gdk_regfile
     assign threshold_upset[c/MaxCells][c%MaxCells] = 1'b0;
   end
 
+  // AUTOENCODER WEIGHTS
+  gdk_ae_weights_t     ae_set;
+  logic [AeRegs-1:0]   ae_upset;
+  logic [RegDataW-1:0] ae_rdata;
+
+  if (CFG.autoencoder) begin : g_ae
+    gdk_regfile_ae #(
+        .REGISTERS(AeRegs)
+    ) u_ae (
+        .clk(clk),
+        .rst_n(rst_n),
+        .run(tick.run),
+        .first(tick.first),
+        .write_request(write_request),
+        .address(address),
+        .wdata(wdata),
+        .shadow_low(shadow[0]),
+        .shadow_write(ae_shadow_write),
+        .rdata(ae_rdata),
+        .weights(ae_set),
+        .upset(ae_upset)
+    );
+  end else begin : g_no_ae
+    assign ae_shadow_write = 1'b0;
+    assign ae_rdata = '0;
+    assign ae_set = '0;
+    assign ae_upset = '0;
+  end
+
+  assign ae_weights = ae_weights_t'(ae_set);
+
   // ACTIVE CONFIGURATION
   logic [MaxModules-1:0] module_mode_built;
+  logic [MaxModules-1:0] ae_select_built;
 
   always_comb begin
     ctrl = '0;
@@ -488,7 +583,12 @@ module gdk_regfile
     ctrl.mask = mask;
     ctrl.bc_count = bc_count;
     ctrl.rpt_period = rpt_period;
+    ctrl.ae_width = ae_width_used(ae_width);
+    ctrl.ae_shift1 = ae_shift1;
+    ctrl.ae_shift2 = ae_shift2;
     for (int m = 0; m < MaxModules; m++) begin
+      ae_select_built[m] = ae_select[m] && (m < CFG.modules);
+      ctrl.ae_select[m] = ae_select_built[m] && CFG.autoencoder;
       module_mode_built[m] = mode_built(CFG, gdk_mode_e'(mode[ModeCodeW*m+:ModeCodeW]));
       ctrl.mode[m] = module_mode_built[m] ? gdk_mode_e'(mode[ModeCodeW*m+:ModeCodeW])
           : MODE_THRESHOLD;
@@ -510,7 +610,9 @@ module gdk_regfile
 
   always_comb begin
     config_error_next = limit_error[out_lanes_staged];
-    config_error_next.mode_not_built = !(&module_mode_built);
+    config_error_next.mode_not_built = !(&module_mode_built)
+        || (!CFG.autoencoder && (ae_select_built != '0));
+    config_error_next.ae_width_range = (ae_width == '0) || (ae_width > AeWidthW'(AeMaxWidth));
     config_error_next.n_range = (bc_count == '0) || (bc_count > BcCountW'(MaxBcCount));
     config_error_next.k_range = (rpt_period == '0);
   end
@@ -537,6 +639,9 @@ module gdk_regfile
       upset_group[1+m] = gain_upset[m];
       upset_group[1+MaxModules+m] = threshold_upset[m];
     end
+    for (int group = 0; group < AeGroups; group++) begin
+      upset_group[1+2*MaxModules+group] = MaxCells'(ae_upset >> (MaxCells * group));
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -551,12 +656,21 @@ module gdk_regfile
     end
   end
 
+  // Add the group counts in a balanced tree to keep the sum within one cycle. A chain of 23
+  // adders is too deep for the clock.
+  logic [2*UpsetLeaves-1:1][UpsetSumW-1:0] upset_tree;
+
   always_comb begin
-    upset_sum = '0;
+    upset_tree = '0;
     for (int group = 0; group < UpsetGroups; group++) begin
-      upset_sum = upset_sum + UpsetSumW'(upset_group_count[group]);
+      upset_tree[UpsetLeaves+group] = UpsetSumW'(upset_group_count[group]);
+    end
+    for (int node = UpsetLeaves - 1; node >= 1; node--) begin
+      upset_tree[node] = upset_tree[2*node] + upset_tree[2*node+1];
     end
   end
+
+  assign upset_sum = upset_tree[1];
 
   // STATUS AND COUNTERS
   logic [RegDataW-1:0] status_rdata;
@@ -638,7 +752,8 @@ module gdk_regfile
     case (address)
       RegChipId: config_rdata = ChipIdValue;
       RegRevision: config_rdata = RevisionValue;
-      RegBuild: config_rdata = RegDataW'({CFG.repeater, CFG.super_cell, CFG.best_choice});
+      RegBuild:
+      config_rdata = RegDataW'({CFG.autoencoder, CFG.repeater, CFG.super_cell, CFG.best_choice});
       RegEnable: config_rdata = RegDataW'(enable_staged);
       RegOutLanes: config_rdata = RegDataW'(out_lanes_staged);
       RegRefLatency: config_rdata = RegDataW'(ref_latency_staged);
@@ -647,6 +762,10 @@ module gdk_regfile
       RegMode: config_rdata = RegDataW'(mode);
       RegBcCount: config_rdata = RegDataW'(bc_count);
       RegRptPeriod: config_rdata = rpt_period;
+      RegAeSelect: config_rdata = RegDataW'(ae_select);
+      RegAeWidth: config_rdata = RegDataW'(ae_width);
+      RegAeShift1: config_rdata = RegDataW'(ae_shift1);
+      RegAeShift2: config_rdata = RegDataW'(ae_shift2);
       default: config_rdata = '0;
     endcase
     if (inject_hit) begin
@@ -675,12 +794,14 @@ module gdk_regfile
       reg_rsp <= '0;
     end else begin
       reg_rsp.valid <= read_request;
-      reg_rsp.rdata <= read_request ? (config_rdata | status_rdata) : '0;
+      reg_rsp.rdata <= read_request ? (config_rdata | status_rdata | ae_rdata) : '0;
     end
   end
 
   // ASSERTIONS
   localparam int unsigned SwitchedW = MaxModules + LaneCountW + 2 * MaxModules * OccW;
+  localparam logic [MaxModules-1:0] AeModules = CFG.autoencoder ? MaxModules'((1 << CFG.modules) - 1)
+      : '0;
 
   logic [SwitchedW-1:0] switched;
   logic [LaneHdrW-1:0] latency;
@@ -688,6 +809,8 @@ module gdk_regfile
   logic link_reset;
   logic running;
   logic cell_commit;
+  logic [MaxModules-1:0] ae_selected;
+  logic [AeWidthW-1:0] ae_width_active;
 
   assign switched = {ctrl.enable, ctrl.out_lanes, ctrl.reservation, ctrl.cap};
   assign latency = ctrl.ref_latency;
@@ -695,6 +818,8 @@ module gdk_regfile
   assign link_reset = tick.link_reset;
   assign running = tick.run;
   assign cell_commit = commit_gain || commit_threshold;
+  assign ae_selected = ctrl.ae_select;
+  assign ae_width_active = ctrl.ae_width;
 
   // The reset is sampled by disable iff only, never by a flop.
   // verilator lint_off SYNCASYNCNET
@@ -709,6 +834,13 @@ module gdk_regfile
 
   latency_at_link_reset :
   assert property (@(posedge clk) disable iff (!rst_n) $changed(latency) |-> $past(link_reset));
+
+  ae_select_only_built :
+  assert property (@(posedge clk) disable iff (!rst_n) (ae_selected & ~AeModules) == '0);
+
+  ae_width_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ae_width_active != '0) && (ae_width_active <= AeWidthW'(AeMaxWidth)));
 
   // Kept on one line, the formatter splits every sampled-value call.
   // verilog_format: off

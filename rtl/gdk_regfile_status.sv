@@ -3,7 +3,7 @@ module gdk_regfile_status
   import gdk_pkg::*;
 #(
     parameter type req_t = gdk_reg_req_t,
-    parameter int unsigned UpsetW = 9
+    parameter int unsigned UpsetW = 11
 ) (
     input logic clk,
     input logic rst_n,
