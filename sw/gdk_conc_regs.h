@@ -14,7 +14,7 @@
 #define GDK_REG_BUILD           0x0002u
 
 #define GDK_CHIP_ID_VALUE       0x47u
-#define GDK_REVISION_VALUE      0x02u
+#define GDK_REVISION_VALUE      0x03u
 
 #define GDK_BUILD_BEST_CHOICE_SHIFT  0u
 #define GDK_BUILD_BEST_CHOICE_MASK   0x01u
@@ -22,6 +22,8 @@
 #define GDK_BUILD_SUPER_CELL_MASK    0x02u
 #define GDK_BUILD_REPEATER_SHIFT     2u
 #define GDK_BUILD_REPEATER_MASK      0x04u
+#define GDK_BUILD_AUTOENCODER_SHIFT  3u
+#define GDK_BUILD_AUTOENCODER_MASK   0x08u
 
 /* CONTROL */
 #define GDK_REG_ENABLE          0x0010u
@@ -57,6 +59,42 @@
 #define GDK_MODE_BEST_CHOICE    1u
 #define GDK_MODE_SUPER_CELL     2u
 #define GDK_MODE_REPEATER       3u
+
+/* AUTOENCODER */
+#define GDK_REG_AE_SELECT       0x001Cu
+#define GDK_REG_AE_WIDTH        0x001Du
+#define GDK_REG_AE_SHIFT1       0x001Eu
+#define GDK_REG_AE_SHIFT2       0x001Fu
+
+#define GDK_AE_SELECT_MASK      0x07u
+#define GDK_AE_SELECT_MODULE(module)  (1u << (module))
+#define GDK_AE_WIDTH_MASK       0x0Fu
+#define GDK_AE_WIDTH_MIN        1u
+#define GDK_AE_WIDTH_MAX        8u
+#define GDK_AE_SHIFT1_MASK      0x0Fu
+#define GDK_AE_SHIFT2_MASK      0x1Fu
+
+#define GDK_AE_SELECT_RESET     0x00u
+#define GDK_AE_WIDTH_RESET      4u
+#define GDK_AE_SHIFT1_RESET     0u
+#define GDK_AE_SHIFT2_RESET     0u
+
+#define GDK_AE_CHANNELS         3u
+#define GDK_AE_KERNEL           3u
+#define GDK_AE_FILTERS          8u
+#define GDK_AE_CONV_OUTPUTS     32u
+#define GDK_AE_LATENTS          16u
+
+/* Present in the default build only */
+#define GDK_REG_AE_CONV_WEIGHT(f, k, i, j)  (0x1000u + 27u * (f) + 9u * (k) + 3u * (i) + (j))
+#define GDK_REG_AE_CONV_BIAS(f)             (0x1100u + 2u * (f))
+#define GDK_REG_AE_DENSE_WEIGHT(n, o)       (0x1200u + 32u * (n) + (o))
+#define GDK_REG_AE_DENSE_BIAS(n)            (0x1400u + 2u * (n))
+#define GDK_AE_WEIGHT_MASK      0x3Fu
+#define GDK_AE_BIAS_BYTES       2u
+#define GDK_AE_BIAS_MASK        0xFFFFu
+#define GDK_AE_WEIGHT_RESET     0u
+#define GDK_AE_BIAS_RESET       0u
 
 /* BUFFER ECC INJECTION */
 #define GDK_REG_ECC_INJECT      0x0018u
@@ -134,6 +172,8 @@
 #define GDK_CONFIG_ERROR_N_RANGE_MASK            0x10u
 #define GDK_CONFIG_ERROR_K_RANGE_SHIFT           5u
 #define GDK_CONFIG_ERROR_K_RANGE_MASK            0x20u
+#define GDK_CONFIG_ERROR_AE_WIDTH_RANGE_SHIFT    6u
+#define GDK_CONFIG_ERROR_AE_WIDTH_RANGE_MASK     0x40u
 
 #define GDK_REG_UPSETS          0x0802u
 #define GDK_UPSETS_BYTES        2u
