@@ -11,7 +11,7 @@ module gdk_regfile
     input  logic                                           clk,
     input  logic                                           rst_n,
     // verilator lint_off UNUSEDSIGNAL
-    // Only the link reset and the counters of the tick are used here.
+    // Only the phase, the link reset and the counters of the tick are used here.
     input  gdk_tick_t                                      tick,
     // verilator lint_on UNUSEDSIGNAL
     input  req_t                                           reg_req,
@@ -537,9 +537,9 @@ module gdk_regfile
   end
 
   // AUTOENCODER WEIGHTS
-  gdk_ae_weights_t     ae_set;
-  logic [AeRegs-1:0]   ae_upset;
-  logic [RegDataW-1:0] ae_rdata;
+  gdk_ae_weights_t                ae_set;
+  logic            [  AeRegs-1:0] ae_upset;
+  logic            [RegDataW-1:0] ae_rdata;
 
   if (CFG.autoencoder) begin : g_ae
     gdk_regfile_ae #(

@@ -4,18 +4,18 @@ module gdk_regfile_ae
 #(
     parameter int unsigned REGISTERS = 752
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic                          run,
-    input  logic                          first,
-    input  logic                          write_request,
-    input  logic [          RegAddrW-1:0] address,
-    input  logic [          RegDataW-1:0] wdata,
-    input  logic [          RegDataW-1:0] shadow_low,    // low byte of a bias, held by the regfile
-    output logic                          shadow_write,
-    output logic [          RegDataW-1:0] rdata,         // zero outside these registers
-    output gdk_ae_weights_t               weights,       // voted
-    output logic [         REGISTERS-1:0] upset          // weights first, then biases
+    input logic clk,
+    input logic rst_n,
+    input logic run,
+    input logic first,
+    input logic write_request,
+    input logic [RegAddrW-1:0] address,
+    input logic [RegDataW-1:0] wdata,
+    input logic [RegDataW-1:0] shadow_low,  // low byte of a bias, from the shared shadow
+    output logic shadow_write,
+    output logic [RegDataW-1:0] rdata,  // zero outside these registers
+    output gdk_ae_weights_t weights,  // voted
+    output logic [REGISTERS-1:0] upset  // weights first, then biases
 );
 
   localparam int unsigned Copies = 3;
@@ -206,10 +206,12 @@ module gdk_regfile_ae
   assert property (@(posedge clk) disable iff (!rst_n)
       pending.valid && first && !commit |=> !pending.valid);
 
-  commit_read_back :
+  // verilog_format: off
+  weight_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_weight && !pending.valid |=> pending.valid && !pending.bias
       && (pending.value == AeBiasW'($past(wdata[AeWeightW-1:0]))));
+  // verilog_format: on
   // verilator lint_on SYNCASYNCNET
 
 endmodule
