@@ -200,6 +200,10 @@ module gdk_aligner
         aligned.token.mask       <= ctrl.mask;
         aligned.token.bc_count   <= ctrl.bc_count;
         aligned.token.rpt_period <= ctrl.rpt_period;
+        aligned.token.ae_select  <= ctrl.ae_select;
+        aligned.token.ae_width   <= ctrl.ae_width;
+        aligned.token.ae_shift1  <= ctrl.ae_shift1;
+        aligned.token.ae_shift2  <= ctrl.ae_shift2;
         usable_held              <= usable;
       end
     end

@@ -91,6 +91,8 @@ module gdk_select
       selected.mode       = cal.token.mode[m];
       selected.bc_count   = cal.token.bc_count;
       selected.rpt_period = cal.token.rpt_period;
+      selected.ae_select  = cal.token.ae_select[m];
+      selected.ae_width   = cal.token.ae_width;
     end
 
     always_ff @(posedge clk) begin

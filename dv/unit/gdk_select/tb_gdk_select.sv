@@ -103,6 +103,10 @@ module tb_gdk_select;
     end
     token.bc_count   = 5'($urandom);
     token.rpt_period = 8'($urandom);
+    token.ae_select  = MaxModules'($urandom);
+    token.ae_width   = AeWidthW'($urandom_range(AeMaxWidth, 1));
+    token.ae_shift1  = AeShift1W'($urandom);
+    token.ae_shift2  = AeShift2W'($urandom);
     return token;
   endfunction
 
@@ -283,6 +287,8 @@ module tb_gdk_select;
           check(sel.mod[m].mode == expected.token.mode[m], "mode");
           check(sel.mod[m].bc_count == expected.token.bc_count, "bc_count");
           check(sel.mod[m].rpt_period == expected.token.rpt_period, "rpt_period");
+          check(sel.mod[m].ae_select == expected.token.ae_select[m], "ae_select");
+          check(sel.mod[m].ae_width == expected.token.ae_width, "ae_width");
         end
       end
     end
