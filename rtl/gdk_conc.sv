@@ -51,6 +51,11 @@ module gdk_conc
   logic                                     config_error;
   logic                                     overflow;
 
+  // verilator lint_off UNUSEDSIGNAL
+  // The minimal build has no engine to read the weights
+  gdk_ae_weights_t ae_weights;
+  // verilator lint_on UNUSEDSIGNAL
+
   gdk_i2c_target u_i2c_target (
       .clk     (clk),
       .rst_n   (core_rst_n),
@@ -90,7 +95,8 @@ module gdk_conc
       .overflow     (overflow),
       .inject       (inject),
       .inject_done  (inject_done),
-      .ecc_error    (ecc_error)
+      .ecc_error    (ecc_error),
+      .ae_weights   (ae_weights)
   );
 
   // ALIGN
@@ -180,6 +186,43 @@ module gdk_conc
     assign repeat_fields = '0;
   end
 
+  // AUTOENCODER
+  // The engines hold their fields in a + 8 and a + 9, the cycles in which the packer reads
+  // modules 0 and 1 and then module 2, so the fields go to the packer without a register.
+  gdk_ae_fields_t ae_fields;
+
+  if (CFG.autoencoder) begin : g_autoencoder
+    for (genvar m = 0; m < MaxModules; m++) begin : g_module
+      if (m < CFG.modules) begin : g_built
+        gdk_ae_in_t cells;
+
+        always_comb begin
+          cells.valid  = cal.valid;
+          cells.half   = cal.half;
+          cells.code   = cal.code[m];
+          cells.mask   = cal.half ? cal.token.mask[m][MaxCells-1:HalfCells] :
+              cal.token.mask[m][HalfCells-1:0];
+          cells.select = cal.token.ae_select[m];
+          cells.width  = cal.token.ae_width;
+          cells.shift1 = cal.token.ae_shift1;
+          cells.shift2 = cal.token.ae_shift2;
+        end
+
+        gdk_ae u_ae (
+            .clk    (clk),
+            .rst_n  (core_rst_n),
+            .cells  (cells),
+            .weights(ae_weights),
+            .latent (ae_fields.mod[m])
+        );
+      end else begin : g_absent
+        assign ae_fields.mod[m] = '0;
+      end
+    end
+  end else begin : g_no_autoencoder
+    assign ae_fields = '0;
+  end
+
   // PACK AND ALLOCATE
   gdk_alloc_req_t alloc_req;
   gdk_alloc_rsp_t alloc_rsp;
@@ -197,6 +240,7 @@ module gdk_conc
       .super_fields (super_fields),
       .repeat_fields(repeat_fields),
       .rpt_send     (rpt_send),
+      .ae_fields    (ae_fields),
       .alloc_req    (alloc_req),
       .alloc_rsp    (alloc_rsp),
       .buf_wr       (buf_wr)

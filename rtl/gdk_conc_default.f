@@ -16,6 +16,9 @@ rtl/gdk_select.sv
 rtl/gdk_best_choice.sv
 rtl/gdk_stc.sv
 rtl/gdk_repeater.sv
+rtl/gdk_ae_conv.sv
+rtl/gdk_ae_dense.sv
+rtl/gdk_ae.sv
 rtl/gdk_compact.sv
 rtl/gdk_pack_words.sv
 rtl/gdk_packer.sv
