@@ -22,7 +22,8 @@ Fast command and timing     ``gdk_timing``                              decodes 
                                                                         id, bunch and orbit counters, issues the soft resets
 I2C target                  ``gdk_i2c_target``                          byte access to the register bus at the pin address
 Register file               ``gdk_regfile``, ``gdk_regfile_status``,    triplicated configuration with vote and refresh, staging,
-                            ``gdk_tmr_reg``, ``gdk_tmr_copy``           status, counters and snapshot
+                            ``gdk_regfile_ae``, ``gdk_tmr_reg``,        status, counters and snapshot, the weight set of the
+                            ``gdk_tmr_copy``                            autoencoder
 Input aligner               ``gdk_aligner``, ``gdk_lane_align``         bit alignment, lock, latency, delay, crossing-id check
 Decompress and calibrate    ``gdk_calib``, ``gdk_cell_cal``,            decode, gain multiply, recompress, module sum
                             ``gdk_sum``
@@ -30,6 +31,8 @@ Threshold selector          ``gdk_select``                              threshol
 Best choice                 ``gdk_best_choice``                         top 16 of each module by a sorting network, first ``N`` sent
 Super trigger cell          ``gdk_stc``                                 group sums of four cells and the index of the largest
 Repeater                    ``gdk_repeater``                            repeater count, raw codes held for the sending crossings
+Autoencoder                 ``gdk_ae``, ``gdk_ae_conv``,                quantized network of one module, 16 latent values
+                            ``gdk_ae_dense``
 Packer                      ``gdk_packer``, ``gdk_compact``,            two compaction pipelines and packet word assembly
                             ``gdk_pack_words``
 Allocator                   ``gdk_alloc``                               reservations, pool, caps, rotating grant, occupancy
@@ -40,7 +43,7 @@ Output formatter            ``gdk_outfmt``, ``gdk_ecc_dec``             striping
 Synchronizers               ``gdk_reset_sync``, ``gdk_sync_2ff``        the only synchronizers in the design
 ==========================  ==========================================  ==============================================================
 
-The package ``gdk_pkg`` holds the build configuration struct, the widths, the word formats, the structs passed between units and the constant functions for the number formats and the allocator limits. Every unit takes the configuration as the parameter ``CFG`` and its request and response structs as type parameters. The three mode units are instantiated only where the configuration's option flags are set. In the minimal build their outputs are tied to zero and the register file maps their ``Mode`` values to threshold.
+The package ``gdk_pkg`` holds the build configuration struct, the widths, the word formats, the structs passed between units and the constant functions for the number formats and the allocator limits. Every unit takes the configuration as the parameter ``CFG`` and its request and response structs as type parameters. The four mode units are instantiated only where the configuration's option flags are set. In the minimal build their outputs are tied to zero, the register file maps their ``Mode`` values to threshold and clears the autoencoder select bits, and the weight set of the autoencoder is left out.
 
 Build configurations
 --------------------
@@ -51,7 +54,7 @@ The file list chooses the build. ``rtl/gdk_conc_minimal.f`` defines ``GDK_BUILD_
 Build      Modules  Cells  Input lanes  Output lanes  Banks  Depth  Largest       Optional modes
                            per module                               packet
 =========  =======  =====  ===========  ============  =====  =====  ============  ===============
-default    3        48     12           12            12     384    21 words      all three
+default    3        48     12           12            12     384    21 words      all four
 minimal    3        48     12           12            12     384    21 words      none
 proof      2        12     3            8             8      16     6 words       none
 =========  =======  =====  ===========  ============  =====  =====  ============  ===============
@@ -178,7 +181,7 @@ The total meets the empty-buffer bound of 16 cycles when ``D`` equals the larges
 Fixed-length modes
 ------------------
 
-The packer knows each module's count when ``sel.valid`` comes, so the allocation request is sized by mode in the same cycle as for threshold packets. Best choice sends ``N``, the super trigger cell 12 and the repeater 26 fields or none. In the word-assembly cycle the packer takes the fields of the module's mode in place of the compacted fields, so the header, sum code, truncation and write path are shared by all modes.
+The packer knows each module's count when ``sel.valid`` comes, so the allocation request is sized by mode in the same cycle as for threshold packets. Best choice sends ``N``, the super trigger cell 12, the repeater 26 fields or none, and the autoencoder ``ceil(16 W / 13)``. The autoencoder select bit and ``W`` travel in the crossing token and reach the packer with ``sel``, so the select bit overrides the module's mode in the same cycle. In the word-assembly cycle the packer takes the fields of the module's mode in place of the compacted fields, so the header, sum code, truncation and write path are shared by all modes.
 
 Best choice
   Each module has its own sorter, which takes half 0 in ``a + 3`` and half 1 in ``a + 4``. An entry is the 7-bit code and the inverted address, and a masked cell enters as the all-zero entry, which ranks last and reads as the empty field (address 63, code 0). The sorter places entries by rank instead of passing them through compare-and-swap levels, so every stage has one level of compares in its path, followed by a count or a selection.
@@ -212,6 +215,11 @@ Autoencoder engine
   A code wire carries cell ``c`` in half 0 and cell ``c + 24`` in half 1. Each wire has, per filter, as many multipliers as the busier of its two cells has taps, which gives 45 slots a filter and 360 multipliers of 7 by 6 bits. A slot takes its weight through a two-way select on a local half flop and may feed a different output in each half. Each convolution output has one adder, as wide as its busier half (15 products for output 0), which adds the bias in half 0 and the partial sum in half 1. Half 0 has 35 products a filter and half 1 has 40, so 240 of the 360 multipliers work in both cycles and the others in one. Letting a slot choose between two codes would bring the count to 320, at the cost of a 7-bit select on every slot, and we did not take it. The dense layer uses 256 multipliers of 8 by 6 bits, multiplier ``(n, i)`` taking input ``i`` in ``a + 5`` and input ``i + 16`` in ``a + 6``, and one 20-bit register per latent holds the partial sum and then the whole sum.
 
   The convolution sums load zeros for a crossing outside the mode and hold in ``a + 5`` and ``a + 6``, so the activation is formed from them in both dense cycles. The select bit, ``W`` and the shifts of the crossing are registered in ``a + 4`` and again in ``a + 6`` for the latent step, because the next crossing's settings arrive in ``a + 5``. The engine reads its weights without a register, so they may change only as a second cycle begins, which keeps each layer on one value in both of its cycles. The engine asserts it.
+
+  The top level feeds each engine from the calibration output, the codes of its module with the token's mask bits of the half, select bit, ``W`` and shifts. The fields go to the packer without a register, because the engine holds them in the cycles in which the packer reads modules 0 and 1 and then module 2.
+
+Autoencoder weight set
+  One weight set of 728 weights and 24 biases serves the three engines and lives in ``gdk_regfile_ae``, 4752 bits in three copies. Each copy is one ``gdk_tmr_copy`` wrapper over the whole set, voted and written back per bit like every other triplicated register, so the simulators see three wide vectors instead of 752 register instances. A commit goes into a one-entry write slot and is written into all three copies at the end of the next ``tick.first`` cycle, which gives the per-layer rules of the specification. A read of the held register returns the slot. Each of the 752 registers has its own disagreement bit, and the upset count adds them in groups of at most 48 with the other registers, followed by a balanced adder tree, so a disagreement still counts three cycles later.
 
 Shared buffer
 -------------
