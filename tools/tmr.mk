@@ -11,16 +11,17 @@ NPROC    ?= $(shell nproc 2>/dev/null || echo 1)
 
 TMR_BUILD       ?= $(or $(OUT),build)/tmr
 TMR_TOP         := gdk_regfile
-TMR_RTL         := rtl/gdk_pkg.sv rtl/gdk_tmr_copy.sv rtl/gdk_tmr_reg.sv rtl/gdk_regfile_status.sv rtl/gdk_regfile.sv
+TMR_RTL         := rtl/gdk_pkg.sv rtl/gdk_tmr_copy.sv rtl/gdk_tmr_reg.sv rtl/gdk_regfile_status.sv rtl/gdk_regfile_ae.sv \
+                   rtl/gdk_regfile.sv
 TMR_NETLIST      = $(TMR_BUILD)/$(TMR_TOP).v
-TMR_BITS        ?= 5217
+TMR_BITS        ?= 9985
 TMR_CELL_MODELS ?= $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_stdcell.v \
                    $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog/sg13g2_udp.v
 TMR_SEED        ?= 1
 TMR_UNIT        ?= regfile
 TMR_ROUTED      ?= $(or $(OUT),build)/pnr/$(TMR_UNIT)/final.v
-# Layout builds the gains and thresholds of one module (GDK_MODULES=1), so 69 + 252 + 48 x 34 bits.
-TMR_ROUTED_BITS ?= 1953
+# Layout builds the gains and thresholds of one module (GDK_MODULES=1), so 85 + 252 + 48 x 34 + 4752 bits.
+TMR_ROUTED_BITS ?= 6721
 
 .PHONY: tmr-check tmr-gate tmr-check-routed tmr-gate-routed
 
