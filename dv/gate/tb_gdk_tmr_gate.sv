@@ -52,6 +52,7 @@ module tb_gdk_tmr_gate;
   logic                                           overflow;
   gdk_inject_t                                    inject;
   logic                                           ecc_error;
+  gdk_ae_weights_t                                ae_weights;
 
   gdk_regfile dut (
       .clk(clk),
@@ -71,7 +72,8 @@ module tb_gdk_tmr_gate;
       .overflow(overflow),
       .inject(inject),
       .inject_done(1'b0),
-      .ecc_error(ecc_error)
+      .ecc_error(ecc_error),
+      .ae_weights(ae_weights)
   );
 
   // UPSET TARGETS
