@@ -82,6 +82,10 @@ module tb_gdk_calib;
     end
     token.bc_count   = 5'($urandom);
     token.rpt_period = 8'($urandom);
+    token.ae_select  = MaxModules'($urandom);
+    token.ae_width   = AeWidthW'($urandom);
+    token.ae_shift1  = AeShift1W'($urandom);
+    token.ae_shift2  = AeShift2W'($urandom);
     return token;
   endfunction
 
