@@ -566,7 +566,7 @@ Register                              A write applies to
 
 A crossing therefore never mixes two settings of a gain, threshold or mask. A read of a staged register returns the staged value, not the active one.
 
-The autoencoder reads its convolution weights and biases in two cycles of a crossing and its dense weights and biases in two later ones, and a weight or bias must not change between the two. A weight or bias commit is therefore held until the end of the first cycle after ``t`` that begins a crossing, and the weight set takes it there, so the rows above hold whatever the phase of ``t``. One crossing may thus use the new convolution set with the old dense set, and software that loads a whole set either clears ``AeSelect`` first or accepts that crossings during the load mix the two sets. Two weight or bias commits must be at least three cycles apart. An I2C byte takes far longer, so they never meet.
+The autoencoder reads its convolution weights and biases in two cycles of a crossing and its dense weights and biases in two later ones, and a weight or bias must not change between the two. A weight or bias commit is therefore held until the end of the first cycle after ``t`` that begins a crossing, and the weight set takes it there, so the rows above hold whatever the phase of ``t``. One crossing may thus use the new convolution set with the old dense set, and software that loads a whole set either clears ``AeSelect`` first or accepts that crossings during the load mix the two sets. Two weight or bias commits must be at least three cycles apart. An I2C byte takes far longer, so they never meet. Before the first fast-command strobe no crossing begins, and a commit is written into the weight set at the end of the cycle after ``t``.
 
 Reset
 ~~~~~
