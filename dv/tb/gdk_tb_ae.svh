@@ -113,4 +113,52 @@ class gdk_tb_ae;
     end
   endfunction
 
+  // WEIGHT REGISTERS
+  // A weight register holds bits 5:0, and a bias commits all 16 bits with its high byte.
+  static function bit weight_register(bit [15:0] address);
+    return address inside {[gdk_pkg::RegAeConvWeight : gdk_pkg::RegAeConvWeight + 16'd215],
+                           [gdk_pkg::RegAeDenseWeight : gdk_pkg::RegAeDenseWeight + 16'd511]};
+  endfunction
+
+  static function bit bias_commit(bit [15:0] address);
+    return address[0] && address inside {
+        [gdk_pkg::RegAeConvBias : gdk_pkg::RegAeConvBias + 16'd15],
+        [gdk_pkg::RegAeDenseBias : gdk_pkg::RegAeDenseBias + 16'd31]};
+  endfunction
+
+  static function void commit(inout gdk_tb_ae_weights_t weights, input bit [15:0] address,
+                              input bit [15:0] value);
+    int signed_weight = int'($signed(value[5:0]));
+    int signed_bias = int'($signed(value));
+    if (address >= gdk_pkg::RegAeDenseBias) begin
+      weights.dense_bias[(address-gdk_pkg::RegAeDenseBias)/2] = signed_bias;
+    end else if (address >= gdk_pkg::RegAeDenseWeight) begin
+      int unsigned w = address - gdk_pkg::RegAeDenseWeight;
+      weights.dense_weight[w/Outputs][w%Outputs] = signed_weight;
+    end else if (address >= gdk_pkg::RegAeConvBias) begin
+      weights.conv_bias[(address-gdk_pkg::RegAeConvBias)/2] = signed_bias;
+    end else begin
+      int unsigned w = address - gdk_pkg::RegAeConvWeight;
+      weights.conv_weight[w/27][(w%27)/9][(w%9)/3][w%3] = signed_weight;
+    end
+  endfunction
+
+  // Convolution weight w of the register map
+  static function int conv_weight(gdk_tb_ae_weights_t weights, int unsigned w);
+    return weights.conv_weight[w/27][(w%27)/9][(w%9)/3][w%3];
+  endfunction
+
+  static function int dense_weight(gdk_tb_ae_weights_t weights, int unsigned w);
+    return weights.dense_weight[w/Outputs][w%Outputs];
+  endfunction
+
+  // The convolution of one set with the dense layer of another
+  static function gdk_tb_ae_weights_t layers(gdk_tb_ae_weights_t convolution_set,
+                                            gdk_tb_ae_weights_t dense_set);
+    gdk_tb_ae_weights_t result = convolution_set;
+    result.dense_weight = dense_set.dense_weight;
+    result.dense_bias = dense_set.dense_bias;
+    return result;
+  endfunction
+
 endclass

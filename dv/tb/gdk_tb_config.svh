@@ -14,7 +14,12 @@ class gdk_tb_config;
   bit [4:0] bc_count = 16;
   bit [7:0] rpt_period = 1;
   bit modes_built = 1'b1;
-  bit [2:0] built = 3'b111;  // Build register, bit 0 best choice
+  bit [3:0] built = 4'b1111;  // Build register, bit 0 best choice, bit 3 autoencoder
+  bit [2:0] ae_select;
+  bit [3:0] ae_width = 4;  // AeWidth as written
+  bit [3:0] ae_shift1;
+  bit [4:0] ae_shift2;
+  gdk_tb_ae_weights_t ae_weights;
   bit [35:0] dead_lanes;  // lanes out of delay range, known to the test only
   bit [47:0] mask[3];  // set bit removes the cell
   bit [11:0] gain[3][48];
@@ -44,6 +49,11 @@ class gdk_tb_config;
     other.rpt_period = rpt_period;
     other.modes_built = modes_built;
     other.built = built;
+    other.ae_select = ae_select;
+    other.ae_width = ae_width;
+    other.ae_shift1 = ae_shift1;
+    other.ae_shift2 = ae_shift2;
+    other.ae_weights = ae_weights;
     other.dead_lanes = dead_lanes;
     other.mask = mask;
     other.gain = gain;
@@ -81,20 +91,22 @@ class gdk_tb_config;
   endfunction
 
   // Causes in the order of the ConfigError register
-  function bit [5:0] error_bits();
+  function bit [6:0] error_bits();
     int unsigned claimed = 0;
-    bit [5:0] error = '0;
+    bit [6:0] error = '0;
     for (int m = 0; m < 3; m++) begin
       if (enable[m]) begin
         claimed += reservation[m] + headroom();
         if (cap[m] < headroom()) error[0] = 1'b1;
       end
       if (mode[m] != 0 && (!modes_built || !built[mode[m]-1])) error[2] = 1'b1;
+      if (ae_select[m] && (!modes_built || !built[3])) error[2] = 1'b1;
     end
     error[1] = claimed > limit();
     error[3] = lanes_invalid();
     error[4] = bc_count == 0 || bc_count > 16;
     error[5] = rpt_period == 0;
+    error[6] = ae_width == 0 || ae_width > 8;
     return error;
   endfunction
 

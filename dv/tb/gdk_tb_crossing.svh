@@ -21,11 +21,18 @@ class gdk_tb_crossing;
   // Settings taken in the aligned cycle
   bit aligned;
   bit [1:0] mode[3];
-  bit [2:0] built = 3'b111;  // bit 0 best choice, 1 super trigger cell, 2 repeater
+  bit [3:0] built = 4'b1111;  // bit 0 best choice, 1 super trigger cell, 2 repeater, 3 autoencoder
   bit [4:0] bc_count = 16;
   bit [7:0] rpt_period = 1;
   int unsigned repeat_count;
   bit [35:0] unused_lanes;  // lanes whose words the aligner does not use, codes zero
+  bit [2:0] ae_select;
+  int unsigned ae_width = 4;  // W in use
+  int unsigned ae_shift1;
+  int unsigned ae_shift2;
+  longint unsigned aligned_cycle;
+  bit ae_weights_known;  // set once every commit up to a + 3 is known
+  gdk_tb_ae_weights_t ae_weights;  // convolution set of a + 1 and dense set of a + 3
 
   function gdk_tb_crossing copy();
     gdk_tb_crossing other = new();
@@ -41,6 +48,13 @@ class gdk_tb_crossing;
     other.rpt_period = rpt_period;
     other.repeat_count = repeat_count;
     other.unused_lanes = unused_lanes;
+    other.ae_select = ae_select;
+    other.ae_width = ae_width;
+    other.ae_shift1 = ae_shift1;
+    other.ae_shift2 = ae_shift2;
+    other.aligned_cycle = aligned_cycle;
+    other.ae_weights_known = ae_weights_known;
+    other.ae_weights = ae_weights;
     return other;
   endfunction
 
@@ -55,6 +69,7 @@ class gdk_tb_generator;
   int unsigned hot_cell[3] = '{0, 17, 47};
   int unsigned keep_floor[3][48];  // lowest code kept, 128 when none
   bit [2:0] saturate_at[int unsigned];  // modules with 48 kept cells, by sender crossing
+  int fixed_code[3] = '{-1, -1, -1};  // every cell of the module at this code, whatever the profile
 
   function void set_profile(gdk_tb_profile_e value);
     foreach (profile[m]) profile[m] = value;
@@ -155,7 +170,9 @@ class gdk_tb_generator;
 
       // Codes against the programmed floors
       for (int c = 0; c < 48; c++) begin
-        if (profile[m] == PROFILE_TIES) begin
+        if (fixed_code[m] >= 0) begin
+          crossing.code[m][c] = 7'(fixed_code[m]);
+        end else if (profile[m] == PROFILE_TIES) begin
           crossing.code[m][c] = tie_code();
         end else if (profile[m] == PROFILE_TOP) begin
           crossing.code[m][c] = ($urandom_range(1, 0) == 1) ? 7'h7F : 7'($urandom_range(127, 112));

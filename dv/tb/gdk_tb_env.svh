@@ -178,14 +178,21 @@ class gdk_tb_env;
 
   // REGISTER ACCESS
   // Packets of crossings around a configuration under traffic have no known length.
-  task configure(gdk_tb_config settings);
+  // With sparse set, only the registers that differ from what the chip holds are written.
+  task configure(gdk_tb_config settings, bit sparse = 1'b0);
     int unsigned from = stimulus.crossing;
     status_checked = 1'b0;
-    registers.write_staged(settings);
-    registers.write_link(settings);
-    registers.write_masks(settings);
-    registers.write_modes(settings);
-    registers.write_cells(settings, chip);
+    if (sparse) begin
+      registers.write_changes(settings, chip);
+    end else begin
+      registers.write_staged(settings);
+      registers.write_link(settings);
+      registers.write_masks(settings);
+      registers.write_modes(settings);
+      registers.write_cells(settings, chip);
+      registers.write_autoencoder(settings, chip);
+      registers.write_weights(settings, chip);
+    end
     chip = settings.copy();
     if (stimulus.running) scoreboard.unsettle((from > 12) ? from - 12 : 0, stimulus.crossing + 12);
     status_checked = 1'b1;
@@ -212,6 +219,21 @@ class gdk_tb_env;
     chip.bc_count = settings.bc_count;
     chip.rpt_period = settings.rpt_period;
     if (stimulus.running) content_changed(from);
+    cycles(16);
+    status_checked = 1'b1;
+  endtask
+
+  // The stimulus times every commit of the autoencoder settings and weights, and each crossing
+  // takes them by the apply rules, so no window of unknown content is needed.
+  task set_autoencoder(gdk_tb_config settings);
+    status_checked = 1'b0;
+    registers.write_autoencoder(settings, chip);
+    registers.write_weights(settings, chip);
+    chip.ae_select = settings.ae_select;
+    chip.ae_width = settings.ae_width;
+    chip.ae_shift1 = settings.ae_shift1;
+    chip.ae_shift2 = settings.ae_shift2;
+    chip.ae_weights = settings.ae_weights;
     cycles(16);
     status_checked = 1'b1;
   endtask
@@ -305,6 +327,7 @@ class gdk_tb_env;
              scoreboard.switches_checked, scoreboard.reanchored, scoreboard.model.discards[0],
              scoreboard.model.discards[1], scoreboard.model.discards[2]);
     if (scoreboard.model.resets != "") $display("buffer resets:%s", scoreboard.model.resets);
+    $display("I2C bytes through the register layer=%0d", registers.bus_bytes);
     $display("decisions checked=%0d dropped=%0d/%0d/%0d", scoreboard.decisions,
              scoreboard.drops_seen[0], scoreboard.drops_seen[1], scoreboard.drops_seen[2]);
     $display("full=%0d/%0d/%0d truncated=%0d/%0d/%0d latency=%0d..%0d cycles",

@@ -8,6 +8,11 @@ class gdk_tb_model;
     return data.mode[m];
   endfunction
 
+  // A set AeSelect bit overrides Mode where the autoencoder is built.
+  static function bit autoencoder_used(gdk_tb_crossing data, int unsigned m);
+    return data.ae_select[m] && data.built[3];
+  endfunction
+
   static function int unsigned best_choice_count(bit [4:0] value);
     if (value == 0) return 1;
     return (value > 16) ? 16 : value;
@@ -38,13 +43,17 @@ class gdk_tb_model;
       if (!settings.mask[m][c]) sum += calibrated[c] >> 4;
     end
 
-    case (mode)
-      2'd0: threshold_fields(result, calibrated, settings, m);
-      2'd1: best_choice_fields(result, calibrated, settings.mask[m], data.bc_count);
-      2'd2: super_cell_fields(result, calibrated, settings.mask[m]);
-      default: repeater_fields(result, code, data.repeat_count);
-    endcase
-    gdk_tb_cover::hit($sformatf("mode_%s_module_%0d", mode_name[mode], m));
+    if (autoencoder_used(data, m)) begin
+      autoencoder_fields(result, calibrated, settings.mask[m], data, m);
+    end else begin
+      case (mode)
+        2'd0: threshold_fields(result, calibrated, settings, m);
+        2'd1: best_choice_fields(result, calibrated, settings.mask[m], data.bc_count);
+        2'd2: super_cell_fields(result, calibrated, settings.mask[m]);
+        default: repeater_fields(result, code, data.repeat_count);
+      endcase
+      gdk_tb_cover::hit($sformatf("mode_%s_module_%0d", mode_name[mode], m));
+    end
     result.count = 6'(result.address.size());
     result.sum_code = gdk_tb_format::sum_code(sum);
     result.build();
@@ -144,6 +153,37 @@ class gdk_tb_model;
       bit [12:0] field = stream[13*f+:13];
       result.address.push_back(field[12:7]);
       result.code.push_back(field[6:0]);
+    end
+  endfunction
+
+  // AUTOENCODER
+  // The network reads recompressed codes. The latent stream is cut into 13-bit fields, so the
+  // packet builds as in the other modes.
+  static function void autoencoder_fields(gdk_tb_packet result, int unsigned calibrated[48],
+                                          bit [47:0] mask, gdk_tb_crossing data, int unsigned m);
+    bit [6:0] code[48];
+    bit [7:0] latent[16];
+    bit [12:0] field[$];
+    foreach (code[c]) code[c] = gdk_tb_format::recompress(calibrated[c]);
+    gdk_tb_ae::network(code, mask, data.ae_weights, data.ae_shift1, data.ae_shift2, data.ae_width,
+                       latent);
+    gdk_tb_ae::fields(latent, data.ae_width, field);
+    foreach (field[f]) begin
+      result.address.push_back(field[f][12:7]);
+      result.code.push_back(field[f][6:0]);
+    end
+    if (data.ae_weights_known) begin
+      foreach (latent[n]) begin
+        if (latent[n] != 0) gdk_tb_cover::hit("ae_latent_nonzero");
+        if (latent[n] == (1 << data.ae_width) - 1) gdk_tb_cover::hit("ae_latent_full_scale");
+      end
+    end
+    gdk_tb_cover::hit($sformatf("mode_autoencoder_module_%0d", m));
+    gdk_tb_cover::hit($sformatf("ae_width_%0d", data.ae_width));
+    for (int other = 0; other < 3; other++) begin
+      if (other != m && !autoencoder_used(data, other)) begin
+        gdk_tb_cover::hit($sformatf("ae_next_to_%s", mode_name[mode_used(data, other)]));
+      end
     end
   endfunction
 

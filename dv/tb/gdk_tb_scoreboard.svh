@@ -52,6 +52,7 @@ class gdk_tb_scoreboard;
   gdk_tb_packet log_packet[$];
   int unsigned log_row[$];
   bit [1:0] log_mode[$];
+  bit log_autoencoder[$];
 
   // Buffer ECC
   gdk_tb_stimulus stimulus;  // crossing cycles and register commits
@@ -381,6 +382,7 @@ class gdk_tb_scoreboard;
       log_packet.push_back(seen);
       log_row.push_back(slot.row);
       log_mode.push_back(gdk_tb_model::mode_used(data, slot.module_index));
+      log_autoencoder.push_back(gdk_tb_model::autoencoder_used(data, slot.module_index));
     end
     first = slot.number != last_number;
     last_number = slot.number;
@@ -399,6 +401,11 @@ class gdk_tb_scoreboard;
       return;
     end
 
+    if (gdk_tb_model::autoencoder_used(data, slot.module_index) && !data.ae_weights_known) begin
+      fail($sformatf("crossing %0d module %0d left before its autoencoder weights were known",
+                     slot.number, slot.module_index));
+      return;
+    end
     content(slot.number, primary, alternate);
     wanted.push_back(gdk_tb_model::packet(data, primary, slot.module_index));
     if (alternate != null) wanted.push_back(gdk_tb_model::packet(data, alternate, slot.module_index));
@@ -425,6 +432,8 @@ class gdk_tb_scoreboard;
     // longer one and Verilator prints the padding as spaces.
     if (seen.truncated) gdk_tb_cover::hit($sformatf("module_%0d_truncated", slot.module_index));
     else gdk_tb_cover::hit($sformatf("module_%0d_full", slot.module_index));
+    if (seen.truncated && gdk_tb_model::autoencoder_used(data, slot.module_index))
+      gdk_tb_cover::hit("truncated_autoencoder");
     if (seen.error && slot.error_owed) gdk_tb_cover::hit("error_flag_after_drop");
     if (slot.at_edge) begin
       edge_hits[slot.module_index]++;

@@ -49,10 +49,19 @@ class gdk_tb_stimulus;
   gdk_tb_commit ecc_commits[$];  // EccInject and Status, for the scoreboard
   gdk_tb_commit last_commit;  // of any register whose commit is timed
   longint unsigned crossing_cycle[int unsigned];  // first cycle of each crossing
-  bit [2:0] built;
+  bit [3:0] built;
   bit [1:0] mode[3];
   bit [4:0] bc_count;
   bit [7:0] rpt_period;
+  bit [2:0] ae_select;
+  bit [3:0] ae_width;  // as written
+  bit [3:0] ae_shift1;
+  bit [4:0] ae_shift2;
+  gdk_tb_ae_weights_t ae_weights;  // after every weight commit seen so far
+  longint unsigned weight_cycle[$];  // commit cycles, each with the set it left
+  gdk_tb_ae_weights_t weight_set[$];
+  gdk_tb_ae_weights_t weight_base;  // reset values
+  gdk_tb_crossing ae_waiting[$];  // aligned in the mode, weights still to come
   bit [3:0] ref_latency_written;
   int unsigned reference_latency;  // D of the lanes, from the crossing of the link reset
   int unsigned aligned_latency;  // D of the aligned crossings, two crossings later
@@ -92,6 +101,7 @@ class gdk_tb_stimulus;
     this.generator = generator;
     foreach (lane[i]) lane[i] = new();
     built = {
+      1'(gdk_pkg::GDK_CFG_BUILD.autoencoder),
       1'(gdk_pkg::GDK_CFG_BUILD.repeater),
       1'(gdk_pkg::GDK_CFG_BUILD.super_cell),
       1'(gdk_pkg::GDK_CFG_BUILD.best_choice)
@@ -104,6 +114,14 @@ class gdk_tb_stimulus;
     mode = '{0, 0, 0};
     bc_count = 16;
     rpt_period = 1;
+    ae_select = '0;
+    ae_width = gdk_pkg::AeWidthReset;
+    ae_shift1 = '0;
+    ae_shift2 = '0;
+    ae_weights = weight_base;
+    weight_cycle.delete();
+    weight_set.delete();
+    ae_waiting.delete();
     ref_latency_written = 4;
     reference_latency = 4;
     aligned_latency = 4;
@@ -187,6 +205,9 @@ class gdk_tb_stimulus;
         last_commit = awaited[releases];
         if (awaited[releases].address inside {gdk_pkg::RegEccInject + 16'd3, gdk_pkg::RegStatus})
           ecc_commits.push_back(awaited[releases]);
+        else if (gdk_tb_ae::weight_register(awaited[releases].address) ||
+                 gdk_tb_ae::bias_commit(awaited[releases].address))
+          take_weight(awaited[releases]);
         else if (awaited[releases].address != gdk_pkg::RegOutLanes)
           commits.push_back(awaited[releases]);
         awaited.delete(releases);
@@ -195,8 +216,35 @@ class gdk_tb_stimulus;
     sda_low_before = low;
   endfunction
 
-  // Mode, BcCount and RptPeriod apply from the aligned cycle two after the commit, and RefLatency
-  // at a link reset in a later crossing.
+  // AUTOENCODER WEIGHTS
+  // Commits come in cycle order, so the sets form one history.
+  function void take_weight(gdk_tb_commit entry);
+    bit [15:0] value = gdk_tb_ae::bias_commit(entry.address) ? entry.whole[15:0] : 16'(entry.value);
+    gdk_tb_ae::commit(ae_weights, entry.address & ~16'(gdk_tb_ae::bias_commit(entry.address)), value);
+    weight_cycle.push_back(entry.cycle);
+    weight_set.push_back(ae_weights);
+    gdk_tb_cover::hit("ae_weight_commit");
+  endfunction
+
+  function gdk_tb_ae_weights_t weights_at(longint unsigned last);
+    gdk_tb_ae_weights_t result = weight_base;
+    foreach (weight_cycle[i]) if (weight_cycle[i] <= last) result = weight_set[i];
+    return result;
+  endfunction
+
+  // The convolution takes every commit with a >= t - 1 and the dense layer every one with
+  // a >= t - 3, so a crossing is settled once the commits up to a + 3 are seen.
+  function void settle_weights();
+    while (ae_waiting.size() > 0 && ae_waiting[0].aligned_cycle + 4 <= cycle) begin
+      gdk_tb_crossing view = ae_waiting.pop_front();
+      view.ae_weights = gdk_tb_ae::layers(weights_at(view.aligned_cycle + 1),
+                                          weights_at(view.aligned_cycle + 3));
+      view.ae_weights_known = 1'b1;
+    end
+  endfunction
+
+  // Mode, BcCount, RptPeriod and the autoencoder settings apply from the aligned cycle two after
+  // the commit, and RefLatency at a link reset in a later crossing.
   function void take_commits();
     gdk_tb_commit waiting[$];
     foreach (commits[i]) begin
@@ -207,7 +255,15 @@ class gdk_tb_stimulus;
         case (entry.address)
           gdk_pkg::RegMode: mode = '{entry.value[1:0], entry.value[3:2], entry.value[5:4]};
           gdk_pkg::RegBcCount: bc_count = entry.value[4:0];
-          default: rpt_period = entry.value;
+          gdk_pkg::RegRptPeriod: rpt_period = entry.value;
+          gdk_pkg::RegAeSelect: begin
+            if (running && ae_select != entry.value[2:0]) gdk_tb_cover::hit("ae_select_switched");
+            ae_select = entry.value[2:0];
+          end
+          gdk_pkg::RegAeWidth: ae_width = entry.value[3:0];
+          gdk_pkg::RegAeShift1: ae_shift1 = entry.value[3:0];
+          gdk_pkg::RegAeShift2: ae_shift2 = entry.value[4:0];
+          default: $error("stimulus: commit to register %04h has no apply rule", entry.address);
         endcase
       end else begin
         waiting.push_back(entry);
@@ -388,6 +444,13 @@ class gdk_tb_stimulus;
       view.rpt_period = rpt_period;
       view.repeat_count = repeat_count;
       view.unused_lanes = unused;
+      view.ae_select = ae_select;
+      view.ae_width = gdk_pkg::ae_width_used(ae_width);
+      view.ae_shift1 = ae_shift1;
+      view.ae_shift2 = ae_shift2;
+      view.aligned_cycle = cycle;
+      view.ae_weights_known = 1'b0;
+      if (ae_select != 0) ae_waiting.push_back(view);
       if (aligner_model) view.xid = aligned_counter;
       aligned_view.push_back(view);
       aligned_row.push_back(crossing + 4);
@@ -404,6 +467,7 @@ class gdk_tb_stimulus;
   function void step();
     cycle++;
     watch_i2c();
+    settle_weights();
     if (!running) begin
       vif.fc_strobe <= 1'b0;
       vif.fc_word <= 8'h0F;

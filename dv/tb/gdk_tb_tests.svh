@@ -375,10 +375,10 @@ class gdk_tb_tests;
     bring_up(standard());
     env.registers.read(gdk_pkg::RegBuild, 1, value);
     env.chip.modes_built = value != 0;
-    env.check(value == (env.chip.modes_built ? 8'h07 : 8'h00), $sformatf(
+    env.check(value == (env.chip.modes_built ? 8'h0F : 8'h00), $sformatf(
               "build register %02h", value));
     traffic(PROFILE_POISSON, 20);
-    for (int cause = 0; cause < 8; cause++) begin
+    for (int cause = 0; cause < 10; cause++) begin
       step = env.chip.copy();
       case (cause)
         0: step.cap[1] = 10;
@@ -388,17 +388,21 @@ class gdk_tb_tests;
         4: step.bc_count = 0;
         5: step.bc_count = 17;
         6: step.rpt_period = 0;
-        default: step.mode = '{0, 1, 2};
+        7: step.mode = '{0, 1, 2};
+        8: step.ae_width = 0;
+        default: step.ae_width = 9;
       endcase
       if (cause == 7 && env.chip.modes_built) continue;
       if (cause < 4) env.stage(step);
-      else env.set_modes(step);
+      else if (cause < 8) env.set_modes(step);
+      else env.set_autoencoder(step);
       env.registers.read(gdk_pkg::RegConfigError, 1, value);
       check_error_bits(value, step, cause == 2 || cause == 3);
       traffic(PROFILE_POISSON, 40);
       step = standard();
       if (cause < 4) env.stage(step);
-      else env.set_modes(step);
+      else if (cause < 8) env.set_modes(step);
+      else env.set_autoencoder(step);
       env.registers.read(gdk_pkg::RegConfigError, 1, value);
       check_error_bits(value, env.chip, 1'b0);
     end
@@ -407,10 +411,10 @@ class gdk_tb_tests;
 
   // Bits 0 and 1 are left to the design for a lane count out of range.
   function void check_error_bits(bit [7:0] value, gdk_tb_config settings, bit lanes_only);
-    bit [5:0] wanted = settings.error_bits();
-    bit [5:0] mask = lanes_only ? 6'b111100 : 6'b111111;
-    env.check((value[5:0] & mask) == (wanted & mask) && value[7:6] == 0, $sformatf(
-              "configuration error causes %06b, expected %06b", value[5:0], wanted));
+    bit [6:0] wanted = settings.error_bits();
+    bit [6:0] mask = lanes_only ? 7'b1111100 : 7'b1111111;
+    env.check((value[6:0] & mask) == (wanted & mask) && value[7] == 0, $sformatf(
+              "configuration error causes %07b, expected %07b", value[6:0], wanted));
   endfunction
 
   // DESIGN REVIEW CASES
@@ -818,6 +822,11 @@ class gdk_tb_tests;
       "ecc_single", "ecc_header", "ecc_field", "ecc_armed_idle", "ecc_reset_armed", "ecc_disabled",
           "ecc_same_cycle", "ecc_reset_count", "ecc_flip", "ecc_counters":
       ecc_tests.run(name);
+      "ae_profiles", "ae_truncation", "ae_switch", "ae_minimal", "ae_example",
+          "target_latency_ae": begin
+        gdk_tb_ae_tests ae_tests = new(this);
+        ae_tests.run(name);
+      end
       "flag_reset": begin
         gdk_tb_flag_tests flag_tests = new(this);
         flag_tests.run(name);

@@ -42,7 +42,7 @@ class gdk_tb_mode_tests;
     longint unsigned value;
     env.registers.read(gdk_pkg::RegBuild, 1, value);
     env.check(value == 64'(env.stimulus.built), $sformatf(
-              "build register %02h, the build has %03b", value, env.stimulus.built));
+              "build register %02h, the build has %04b", value, env.stimulus.built));
   endtask
 
   task check_config_error();
@@ -314,7 +314,7 @@ class gdk_tb_mode_tests;
     env.configure(settings);
     env.start_traffic();
     check_config_error();
-    env.check(settings.error_bits()[2] == (env.stimulus.built != 3'b111),
+    env.check(settings.error_bits()[2] == (env.stimulus.built[2:0] != 3'b111),
               "a mode that is not built must raise ConfigError bit 2");
     env.registers.read(gdk_pkg::RegStatus, 1, value);
     env.check(value[0] == settings.config_error(), $sformatf("status register %02h", value));
