@@ -7,6 +7,7 @@ rtl/gdk_tmr_copy.sv
 rtl/gdk_tmr_reg.sv
 rtl/gdk_regfile_status.sv
 rtl/gdk_regfile.sv
+rtl/gdk_regfile_ae.sv
 rtl/gdk_lane_align.sv
 rtl/gdk_aligner.sv
 rtl/gdk_cell_cal.sv
@@ -16,6 +17,9 @@ rtl/gdk_select.sv
 rtl/gdk_best_choice.sv
 rtl/gdk_stc.sv
 rtl/gdk_repeater.sv
+rtl/gdk_ae_conv.sv
+rtl/gdk_ae_dense.sv
+rtl/gdk_ae.sv
 rtl/gdk_compact.sv
 rtl/gdk_pack_words.sv
 rtl/gdk_packer.sv
