@@ -273,7 +273,8 @@ class gdk_tb_ae_tests;
     env.generator.mean = '{8.0, 8.0, 8.0};
     env.generator.set_profile(PROFILE_POISSON);
     select(3'b101);
-    env.check(env.chip.error_bits()[2] == !built, "a set AeSelect bit must raise ConfigError bit 2 only where the mode is not built");
+    env.check(env.chip.error_bits()[2] == !built,
+              "a set AeSelect bit must raise ConfigError bit 2 only where the mode is not built");
     check_config_error();
     env.registers.read(gdk_pkg::RegAeSelect, 1, value);
     env.check(value == 3'b101, $sformatf("AeSelect reads %02h", value));
