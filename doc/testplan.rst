@@ -15,17 +15,21 @@ Testbench              Runs                            What it covers
                                                        spikes shorter than the filter, an access in the first cycle after reset
 ``gdk_regfile``        reset to midreset               every register class, staging and apply, commit and latch rules, status
                                                        and counters, config errors in both builds, forced upsets, a cycle-level
-                                                       model of the map
+                                                       model of the map, the autoencoder registers with the weight output and
+                                                       the cycle in which its write slot takes a commit
 ``gdk_aligner``        lock to cpair                   lane model with latency, skew, bit slips, repeated words, corrupted
                                                        headers and missing words, lock and loss, delay range, counter reset in
                                                        flight, whole-word slip relock, link reset, snapshot, pairs of counter
                                                        resets 1 to ``D + 1`` crossings apart
 ``gdk_calib``          sweep, gaps                     all 128 codes with all 4096 gains against the full-width definition,
                                                        saturation, module sums
-``gdk_select``         edges, masks, random            a cell at and one below its threshold, masks, counts 0 to 48, sums
+``gdk_select``         edges, masks, random            a cell at and one below its threshold, masks, counts 0 to 48, sums,
+                                                       the autoencoder select bit and width of each module
 ``gdk_compact``        random masks                    compaction of random, empty, full, alternating and single-bit masks
 ``gdk_packer``         random, full                    every packet word against an independent packet builder, truncated
-                                                       packets, error flags, write-group timing
+                                                       packets, error flags, write-group timing, autoencoder packets of every
+                                                       ``W`` among the other modes, full and truncated, with random bits past
+                                                       the count that the packer must clear
 ``gdk_bufpath``        sizes to flag_discard           allocator, buffer and formatter against a row-exact model, every
                                                        profile, lane counts, invalid settings, buffer resets in mid-packet,
                                                        writes under traffic, the proof build, single and double injections
@@ -277,6 +281,24 @@ Test                   What it covers                                           
                        and best-choice mode, and with module 2 alone, whose flagged group
                        arrives while the buffer discards. Each of the four rounds of a run must
                        discard the flagged packet and carry the flag on
+``ae_profiles``        All three modules in the autoencoder mode at ``W = 4`` with random sparse   Autoencoder mode, packet and
+                       weights over Poisson, burst and saturated traffic. No packet may be         latency
+                       truncated, the latency must stay within 16 cycles, and some latent must
+                       reach ``2^W - 1``
+``ae_truncation``      All three modules in the mode at ``W`` of 6 or 8 after repeater packets     Autoencoder packets truncated
+                       have filled the buffer, so the allocator truncates. Every decision is       by the allocator rule
+                       checked by the allocator model and a truncated autoencoder packet must be
+                       seen
+``ae_switch``          ``AeSelect``, ``AeWidth`` and ``Mode`` written under traffic one byte at a  Mode switched per module and
+                       time, each crossing taking every byte by its commit cycle, a module in the  per crossing, apply rules
+                       mode next to each of the other modes, every ``W`` from 1 to 8, ``W`` of 0
+                       and 12 with ``ConfigError`` bit 6, and a convolution and a dense weight
+                       rewritten under traffic with the per-layer rule
+``ae_minimal``         The minimal build with select bits set gives threshold packets and          Mode not built
+                       ``ConfigError`` bit 2, and the weight registers read 0. The default build
+                       runs the same steps as a cross-check
+``ae_example``         The worked example of the specification on module 0, checked by the model   Worked example
+                       and against the word 0 that the specification gives
 ``count_link``         Link resets that raise and lower ``D`` between ``+LOW`` and ``+HIGH`` act   Link reset that changes ``D``
                        in the first, a middle and the last crossing of the count-up after a        during the count-up after a
                        counter reset, under Poisson or burst traffic (``+BURST``). The pairs are   counter reset
@@ -308,6 +330,8 @@ Test                       Run                                                  
 ``target_latency_modes``   The same in the mode given by ``+MODE`` (1 to 3). First module 0 alone in   16 cycles empty,
                            the mode (``N`` = 16, or ``k`` = 2 so that every second crossing sends),    80 cycles full
                            then every module in the mode with ``k`` = 1 under saturated traffic
+``target_latency_ae``      The same with module 0 in the autoencoder mode at ``W = 4``, then every     16 cycles empty,
+                           module in the mode at ``W = 8`` under saturated traffic                     80 cycles full
 =========================  ==========================================================================  ===================
 
 In ``target_isolation_edge`` module 2 has a reservation of 64 words at 12 lanes and 8 at 4 lanes, and modules 0 and 1 share the rest of ``T - 3H``. Its lanes send one crossing late, and once a crossing has been generated its codes for module 2 are set from the allocator model. The packet is the longest (up to 21 words) that keeps ``o[2] + w <= R[2]`` at its own decision and, with one-word packets after it, at every later decision whose drains the model can already see. The run fails on any truncation of module 2 and when no decision reached ``o[2] + w = R[2]``. ``tests.txt`` runs it over 2,000 crossings at both lane counts.
@@ -350,8 +374,14 @@ Cover point                                 Hit when
 ``calibrated_saturated``                    A calibrated value saturates at ``2^22 - 1``
 ``cell_masked``                             A nonzero code meets a masked cell
 ``mode_<mode>_module_<m>``                  A packet of module ``m`` is modelled in that mode, one of
-                                            ``threshold``, ``best_choice``, ``super_cell`` and
-                                            ``repeater``
+                                            ``threshold``, ``best_choice``, ``super_cell``,
+                                            ``repeater`` and ``autoencoder``
+``ae_width_<W>``                            An autoencoder packet is modelled at ``W`` (1 to 8)
+``ae_next_to_<mode>``                       An autoencoder packet and a packet of that mode belong to
+                                            one crossing
+``ae_select_switched``                      ``AeSelect`` changes under traffic
+``ae_weight_commit``                        A weight or bias commit is modelled
+``ae_latent_nonzero``, ``_full_scale``      A latent is nonzero, or at ``2^W - 1``
 ``best_choice_tie_at_n``                    The first cell left out of a best-choice packet has the
                                             code of the last one chosen
 ``best_choice_empty_field``                 A best-choice field carries address 63 for want of cells
@@ -645,8 +675,8 @@ Property                                           Task                  Result 
    ``K``-th row counted from its visibility row
 7. No drop under a valid configuration             ``nodrop``            bounded, 14 cycles  bmc3
 8. Error flag: a grant carries the flag exactly    ``flag``              bounded, 22 cycles  yices
-   when a drop owes it, and a discard of the packet
-   that carried it owes it again
+   when a drop owes it, and a discard of the
+   packet that carried it owes it again
 1 to 4, to 30 cycles                               ``safety_deep``       14 cycles, 3600 s   bitwuzla
 5, to 30 cycles                                    ``order_deep``        14 cycles, 3600 s   bitwuzla
 6, to 30 cycles                                    ``progress_deep``     17 cycles, 3600 s   bitwuzla
