@@ -40,6 +40,7 @@ module tb_gdk_regfile;
   logic overflow[Builds];
   gdk_inject_t inject[Builds];
   logic ecc_error[Builds];
+  gdk_ae_weights_t ae_weights[Builds];
 
   gdk_regfile #(
       .CFG(GDK_CFG_DEFAULT)
@@ -61,7 +62,8 @@ module tb_gdk_regfile;
       .overflow(overflow[0]),
       .inject(inject[0]),
       .inject_done(inject_done),
-      .ecc_error(ecc_error[0])
+      .ecc_error(ecc_error[0]),
+      .ae_weights(ae_weights[0])
   );
 
   gdk_regfile #(
@@ -84,7 +86,8 @@ module tb_gdk_regfile;
       .overflow(overflow[1]),
       .inject(inject[1]),
       .inject_done(inject_done),
-      .ecc_error(ecc_error[1])
+      .ecc_error(ecc_error[1]),
+      .ae_weights(ae_weights[1])
   );
 
   // REFERENCE MODEL STATE
@@ -94,6 +97,14 @@ module tb_gdk_regfile;
     int unsigned value;
     int unsigned cycle;
   } pending_entry_t;
+
+  typedef struct {
+    int base;
+    logic [15:0] value;
+    int unsigned cycle;
+  } ae_pending_t;
+
+  localparam int unsigned AeSpan = 16'h0500;  // autoencoder addresses from RegAeConvWeight
 
   int unsigned           model_cycle;
   logic           [ 2:0] m_enable_staged;
@@ -119,7 +130,7 @@ module tb_gdk_regfile;
   pending_entry_t        m_pending           [         $];
   logic           [ 7:0] m_shadow            [         5];
   logic           [39:0] m_hold;
-  logic           [ 5:0] m_config_error      [    Builds];
+  logic           [ 6:0] m_config_error      [    Builds];
   logic                  m_overflow;
   logic                  m_lock_lost;
   logic                  m_fc_error;
@@ -144,6 +155,11 @@ module tb_gdk_regfile;
   logic           [ 4:0] m_snap_xid;
   logic                  m_rsp_valid;
   logic           [ 7:0] m_rsp_data          [    Builds];
+  logic           [ 2:0] m_ae_select;
+  logic           [ 3:0] m_ae_width;
+  logic           [ 3:0] m_ae_shift1;
+  logic           [ 4:0] m_ae_shift2;
+  logic           [15:0] m_ae_value          [    AeSpan];  // at the offset of byte 0
 
   // REFERENCE LIMITS
   function automatic int ref_limit(int lanes);
@@ -168,8 +184,8 @@ module tb_gdk_regfile;
     return mode == 2'd0;
   endfunction
 
-  function automatic logic [5:0] ref_config_error(int build);
-    logic [5:0] error;
+  function automatic logic [6:0] ref_config_error(int build);
+    logic [6:0] error;
     int room;
     int reserved;
     error = '0;
@@ -185,10 +201,52 @@ module tb_gdk_regfile;
     for (int m = 0; m < 3; m++) begin
       if (!ref_mode_built(build, m_mode[2*m+:2])) error[2] = 1'b1;
     end
+    if (build != 0 && m_ae_select != 0) error[2] = 1'b1;
     error[3] = (m_lanes_staged == 0) || (m_lanes_staged > 12);
     error[4] = (m_bc_count == 0) || (m_bc_count > 16);
     error[5] = (m_rpt_period == 0);
+    error[6] = (m_ae_width == 0) || (m_ae_width > 8);
     return error;
+  endfunction
+
+  // AUTOENCODER WEIGHT SET
+  gdk_ae_weights_t m_ae_weights;
+  ae_pending_t m_ae_pending[$];
+
+  // Offset of byte 0 of the weight or bias at an address, or -1 where unmapped
+  function automatic int ae_register(logic [15:0] address);
+    int offset;
+    offset = int'(address) - 16'h1000;
+    if (offset inside {[0 : 215], [16'h200 : 16'h3FF]}) return offset;
+    if (offset inside {[16'h100 : 16'h10F], [16'h400 : 16'h41F]}) return offset & ~1;
+    return -1;
+  endfunction
+
+  function automatic logic ae_is_bias(int base);
+    return base inside {[16'h100 : 16'h10F], [16'h400 : 16'h41F]};
+  endfunction
+
+  function automatic void ae_place(int base, logic [15:0] value);
+    int index;
+    if (base < 16'h100) begin
+      m_ae_weights.conv_weight[base/27][base/9%3][base/3%3][base%3] = value[5:0];
+    end else if (base < 16'h200) begin
+      m_ae_weights.conv_bias[(base-16'h100)/2] = value;
+    end else if (base < 16'h400) begin
+      index = base - 16'h200;
+      m_ae_weights.dense_weight[index/32][index%32] = value[5:0];
+    end else begin
+      m_ae_weights.dense_bias[(base-16'h400)/2] = value;
+    end
+  endfunction
+
+  function automatic logic [15:0] ae_field(gdk_ae_weights_t weights, int base);
+    int index;
+    if (base < 16'h100) return 16'(weights.conv_weight[base/27][base/9%3][base/3%3][base%3]);
+    if (base < 16'h200) return weights.conv_bias[(base-16'h100)/2];
+    index = base - 16'h200;
+    if (base < 16'h400) return 16'(weights.dense_weight[index/32][index%32]);
+    return weights.dense_bias[(base-16'h400)/2];
   endfunction
 
   // REFERENCE READ
@@ -285,8 +343,8 @@ module tb_gdk_regfile;
     int offset;
     case (address)
       16'h0000: return 8'h47;
-      16'h0001: return 8'h02;
-      16'h0002: return (build == 0) ? 8'h07 : 8'h00;
+      16'h0001: return 8'h03;
+      16'h0002: return (build == 0) ? 8'h0F : 8'h00;
       16'h0010: return 8'(m_enable_staged);
       16'h0011: return 8'(m_lanes_staged);
       16'h0012: return 8'(m_ref_staged);
@@ -299,6 +357,10 @@ module tb_gdk_regfile;
       16'h0019: return 8'(m_inject.first);
       16'h001A: return 8'(m_inject.second);
       16'h001B: return {6'b0, m_inject.two, m_inject.armed};
+      16'h001C: return 8'(m_ae_select);
+      16'h001D: return 8'(m_ae_width);
+      16'h001E: return 8'(m_ae_shift1);
+      16'h001F: return 8'(m_ae_shift2);
       16'h0800:
       return {
         2'b0, m_ecc_error, m_fc_error, m_lock_lost, tick.run, m_overflow, |m_config_error[build]
@@ -329,12 +391,17 @@ module tb_gdk_regfile;
       offset = int'(address - 16'h0400);
       return byte_of(64'(m_threshold_read[offset/4]), offset % 4);
     end
+    offset = ae_register(address);
+    if (build == 0 && offset >= 0) begin
+      return byte_of(64'(m_ae_value[offset]), int'(address) - 16'h1000 - offset);
+    end
     return 8'h00;
   endfunction
 
   // REFERENCE WRITE
   function automatic void ref_write(logic [15:0] address, logic [7:0] data);
     int offset;
+    int base;
     pending_entry_t entry;
     case (address)
       16'h0010: m_enable_staged = data[2:0];
@@ -353,6 +420,10 @@ module tb_gdk_regfile;
         m_inject.armed = data[0];
         m_inject.two = data[1];
       end
+      16'h001C: m_ae_select = data[2:0];
+      16'h001D: m_ae_width = data[3:0];
+      16'h001E: m_ae_shift1 = data[3:0];
+      16'h001F: m_ae_shift2 = data[4:0];
       default: ;
     endcase
     if (address inside {[16'h0020 : 16'h0025]}) begin
@@ -401,6 +472,18 @@ module tb_gdk_regfile;
         };
         m_threshold_read[offset/4] = 22'(entry.value);
         m_pending.push_back(entry);
+      end
+    end
+
+    // Autoencoder weights and biases. The minimal build ignores a bias low byte, and the shadow
+    // modelled here is that of the default build.
+    base = ae_register(address);
+    if (base >= 0) begin
+      if (ae_is_bias(base) && (int'(address) - 16'h1000 == base)) begin
+        m_shadow[0] = data;
+      end else begin
+        m_ae_value[base] = ae_is_bias(base) ? {data, m_shadow[0]} : 16'(data[5:0]);
+        m_ae_pending.push_back('{base: base, value: m_ae_value[base], cycle: model_cycle});
       end
     end
   endfunction
@@ -461,13 +544,20 @@ module tb_gdk_regfile;
     m_snap_xid   = '0;
     m_rsp_valid  = 1'b0;
     for (int build = 0; build < Builds; build++) m_rsp_data[build] = '0;
+    m_ae_select = '0;
+    m_ae_width  = 4'd4;
+    m_ae_shift1 = '0;
+    m_ae_shift2 = '0;
+    foreach (m_ae_value[offset]) m_ae_value[offset] = '0;
+    m_ae_weights = '0;
+    m_ae_pending.delete();
   endfunction
 
   // REFERENCE CYCLE
   function automatic void ref_cycle();
     logic [39:0] latched_value;
     int latched_byte;
-    logic [5:0] next_config_error[Builds];
+    logic [6:0] next_config_error[Builds];
     logic status_write;
     pending_entry_t remaining[$];
 
@@ -545,6 +635,12 @@ module tb_gdk_regfile;
     end
     m_pending = remaining;
 
+    // Weights and biases reach the output at the end of the first tick.first cycle after the commit
+    while (m_ae_pending.size() > 0 && m_ae_pending[0].cycle < model_cycle && tick.first) begin
+      ae_place(m_ae_pending[0].base, m_ae_pending[0].value);
+      void'(m_ae_pending.pop_front());
+    end
+
     // The buffer's done pulse disarms, and a commit of the same cycle overrides it
     if (inject_done) m_inject.armed = 1'b0;
 
@@ -585,6 +681,10 @@ module tb_gdk_regfile;
     expected.lock_bad = m_lock_bad;
     expected.bc_count = m_bc_count;
     expected.rpt_period = m_rpt_period;
+    expected.ae_select = (build == 0) ? m_ae_select : '0;
+    expected.ae_width = (m_ae_width == 0) ? 4'd1 : (m_ae_width > 8) ? 4'd8 : m_ae_width;
+    expected.ae_shift1 = m_ae_shift1;
+    expected.ae_shift2 = m_ae_shift2;
     return expected;
   endfunction
 
@@ -615,6 +715,9 @@ module tb_gdk_regfile;
         if (overflow[build] !== m_overflow) output_mismatch("overflow", build);
         if (inject[build] !== m_inject) output_mismatch("inject", build);
         if (ecc_error[build] !== m_ecc_error) output_mismatch("ecc_error", build);
+        if (ae_weights[build] !== ((build == 0) ? m_ae_weights : gdk_ae_weights_t'('0))) begin
+          output_mismatch("ae_weights", build);
+        end
         model_checks++;
       end
     end
@@ -769,7 +872,7 @@ module tb_gdk_regfile;
   function automatic void build_address_list();
     mapped_addresses.delete();
     for (int a = 16'h0000; a <= 16'h0002; a++) mapped_addresses.push_back(16'(a));
-    for (int a = 16'h0010; a <= 16'h001B; a++) mapped_addresses.push_back(16'(a));
+    for (int a = 16'h0010; a <= 16'h001F; a++) mapped_addresses.push_back(16'(a));
     for (int a = 16'h0020; a <= 16'h0025; a++) mapped_addresses.push_back(16'(a));
     for (int a = 16'h0028; a <= 16'h002D; a++) mapped_addresses.push_back(16'(a));
     for (int m = 0; m < 3; m++) begin
@@ -798,9 +901,9 @@ module tb_gdk_regfile;
   task automatic test_reset();
     // Reset values, read in the first cycle after reset
     read_expect(RegChipId, 8'h47);
-    read_expect(RegRevision, 8'h02);
+    read_expect(RegRevision, 8'h03);
     bus_read(RegBuild);
-    expect_value("build, default", 64'(read_data[0]), 64'h07);
+    expect_value("build, default", 64'(read_data[0]), 64'h0F);
     expect_value("build, minimal", 64'(read_data[1]), 64'h00);
     read_expect(RegEnable, 8'h07);
     read_expect(RegOutLanes, 8'd12);
@@ -1015,6 +1118,12 @@ module tb_gdk_regfile;
     for (int a = int'(RegSnapWord); a <= int'(RegSnapXid); a++) bus_read(16'(a));
   endtask
 
+  function automatic logic [15:0] unmapped_high();
+    logic [15:0] address;
+    do address = 16'($urandom_range(16'h1000, 16'hFFFF)); while (ae_register(address) >= 0);
+    return address;
+  endfunction
+
   task automatic test_unmapped();
     logic [7:0] data;
     tick_enabled = 1'b1;
@@ -1029,8 +1138,8 @@ module tb_gdk_regfile;
     end
     for (int round = 0; round < 200; round++) begin
       data = 8'($urandom);
-      bus_write(16'($urandom_range(16'h1000, 16'hFFFF)), data);
-      read_expect(16'($urandom_range(16'h1000, 16'hFFFF)), 8'h00);
+      bus_write(unmapped_high(), data);
+      read_expect(unmapped_high(), 8'h00);
     end
     traffic = 1'b0;
     foreach (mapped_addresses[i]) bus_read(mapped_addresses[i]);
@@ -1115,6 +1224,99 @@ module tb_gdk_regfile;
     bus_write(RegMode, 8'h00);
     step();
     idle(2);
+  endtask
+
+  // AUTOENCODER
+  // First and last of each array and one inside, as offsets from RegAeConvWeight
+  int ae_samples[10] = '{0, 46, 215, 16'h100, 16'h10E, 16'h200, 16'h271, 16'h3FF, 16'h400, 16'h41E};
+
+  task automatic expect_ae_read(logic [15:0] address, logic [7:0] expected);
+    bus_read(address);
+    expect_value($sformatf("read %04h, default", address), 64'(read_data[0]), 64'(expected));
+    expect_value($sformatf("read %04h, minimal", address), 64'(read_data[1]), 64'h00);
+  endtask
+
+  task automatic expect_ae_output(int base, logic [15:0] expected);
+    expect_value($sformatf("ae_weights at %04h", 16'h1000 + base), 64'(ae_field(ae_weights[0], base
+                 )), 64'(expected));
+  endtask
+
+  task automatic test_ae();
+    int base;
+    logic bias;
+    logic in_first;
+    logic [15:0] value;
+    logic [15:0] expected;
+    logic [3:0] width_used;
+
+    // Reset values
+    read_expect(RegAeSelect, 8'h00);
+    read_expect(RegAeWidth, 8'd4);
+    read_expect(RegAeShift1, 8'h00);
+    read_expect(RegAeShift2, 8'h00);
+    foreach (ae_samples[i]) read_expect(16'h1000 + 16'(ae_samples[i]), 8'h00);
+    for (int build = 0; build < Builds; build++) begin
+      expect_value("reset ae_weights", 64'(ae_weights[build] == '0), 64'd1);
+    end
+
+    // Width in use and its error, bits above the field dropped
+    for (int width = 0; width < 16; width++) begin
+      bus_write(RegAeWidth, 8'hF0 | 8'(width));
+      step();
+      read_expect(RegConfigError, (width == 0 || width > 8) ? 8'h40 : 8'h00);
+      read_expect(RegAeWidth, 8'(width));
+      width_used = (width == 0) ? 4'd1 : (width > 8) ? 4'd8 : 4'(width);
+      for (int build = 0; build < Builds; build++) begin
+        expect_value("ae_width in use", 64'(ctrl[build].ae_width), 64'(width_used));
+      end
+    end
+    bus_write(RegAeWidth, 8'd3);
+    step();
+    read_expect(RegConfigError, 8'h00);
+
+    // Select, not built in the minimal build
+    for (int select = 1; select < 9; select++) begin
+      bus_write(RegAeSelect, 8'hF8 | 8'(select));
+      step();
+      bus_read(RegConfigError);
+      expect_value("select error, default", 64'(read_data[0]), 64'h00);
+      expect_value("select error, minimal", 64'(read_data[1]), (select % 8 != 0) ? 64'h04 : 64'h00);
+      read_expect(RegAeSelect, 8'(select % 8));
+      expect_value("ae_select, default", 64'(ctrl[0].ae_select), 64'(select % 8));
+      expect_value("ae_select, minimal", 64'(ctrl[1].ae_select), 64'h0);
+    end
+
+    // Shifts
+    for (int round = 0; round < 3; round++) begin
+      value = (round == 0) ? 16'hFFFF : 16'($urandom);
+      bus_write(RegAeShift1, value[7:0]);
+      bus_write(RegAeShift2, value[15:8]);
+      read_expect(RegAeShift1, 8'(value[3:0]));
+      read_expect(RegAeShift2, 8'(value[12:8]));
+      for (int build = 0; build < Builds; build++) begin
+        expect_value("ae_shift1", 64'(ctrl[build].ae_shift1), 64'(value[3:0]));
+        expect_value("ae_shift2", 64'(ctrl[build].ae_shift2), 64'(value[12:8]));
+      end
+    end
+
+    // Weights and biases at their extremes, committed in either phase
+    tick_enabled = 1'b1;
+    idle(3);
+    foreach (ae_samples[i]) begin
+      base = ae_samples[i];
+      bias = ae_is_bias(base);
+      in_first = (i % 3 == 0);
+      value = bias ? ((i % 2 == 0) ? 16'h8000 : 16'h7FFF) : ((i % 2 == 0) ? 16'h00E0 : 16'h001F);
+      expected = bias ? value : (value & 16'h003F);
+      if (bias) bus_write(16'h1000 + 16'(base), value[7:0]);
+      while (tick.first != in_first) step();
+      bus_write(16'h1000 + 16'(base) + 16'(bias), bias ? value[15:8] : value[7:0]);
+      expect_ae_output(base, 16'h0000);
+      expect_ae_read(16'h1000 + 16'(base), expected[7:0]);
+      expect_ae_output(base, in_first ? 16'h0000 : expected);
+      expect_ae_read(16'h1000 + 16'(base) + 16'(bias), bias ? expected[15:8] : expected[7:0]);
+      expect_ae_output(base, expected);
+    end
   endtask
 
   // FORCED UPSETS
@@ -1202,18 +1404,31 @@ module tb_gdk_regfile;
     foreach (mapped_addresses[i]) if (mapped_addresses[i] < 16'h0100) bus_read(mapped_addresses[i]);
   endtask
 
+  // A weight or bias commit waits until the one before has reached the weight set and is at
+  // least three cycles later. A bias low byte is read instead, because the minimal build
+  // ignores it and the shadows of the two builds would then differ.
+  function automatic logic ae_writable(logic [15:0] address, int last_commit);
+    int base;
+    base = ae_register(address);
+    if (base < 0) return 1'b1;
+    if (ae_is_bias(base) && (int'(address) - 16'h1000 == base)) return 1'b0;
+    return (int'(cycle_count) - last_commit >= 3) && (m_ae_pending.size() == 0);
+  endfunction
+
   task automatic test_random(int requests);
     logic [15:0] address;
     int last_cell_commit;
+    int last_ae_commit;
     int gap;
     tick_enabled = 1'b1;
     traffic = 1'b1;
     last_cell_commit = -10;
+    last_ae_commit = -10;
     for (int request = 0; request < requests; request++) begin
       case ($urandom_range(
           0, 9
       ))
-        0: address = 16'($urandom_range(0, 16'h0FFF));
+        0: address = 16'($urandom_range(0, 16'h14FF));
         1: address = 16'($urandom);
         default: address = mapped_addresses[$urandom_range(0, mapped_addresses.size()-1)];
       endcase
@@ -1223,10 +1438,11 @@ module tb_gdk_regfile;
         gap = 2;
       end
       idle(gap);
-      if ($urandom_range(0, 1) == 0) begin
+      if (($urandom_range(0, 1) == 0) && ae_writable(address, last_ae_commit)) begin
         if (address inside {[16'h0100 : 16'h021F], [16'h0400 : 16'h063F]}) begin
           last_cell_commit = request;
         end
+        if (ae_register(address) >= 0) last_ae_commit = int'(cycle_count);
         reg_req = '{valid: 1'b1, write: 1'b1, addr: address, wdata: 8'($urandom)};
       end else begin
         reg_req = '{valid: 1'b1, write: 1'b0, addr: address, wdata: '0};
@@ -1465,6 +1681,7 @@ module tb_gdk_regfile;
       "random": test_random(requests);
       "midreset": test_midreset();
       "ecc": test_ecc();
+      "ae": test_ae();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
     idle(4);
