@@ -499,11 +499,14 @@ module tb_regs;
     int unsigned bc_count;
     int unsigned rpt_period;
     logic [7:0]  mode;
+    logic [2:0]  ae_select;
+    int unsigned ae_width;
   } setting_t;
 
-  // RegConfigError bits {k_range, n_range, lane_range, mode_not_built, reservation_over, cap_under}
-  function automatic logic [5:0] expected_error(setting_t setting);
-    logic [5:0] error;
+  // RegConfigError bits {ae_width_range, k_range, n_range, lane_range, mode_not_built,
+  // reservation_over, cap_under}
+  function automatic logic [6:0] expected_error(setting_t setting);
+    logic [6:0] error;
     int unsigned lanes;
     int unsigned room;
     int unsigned reserved;
@@ -521,7 +524,9 @@ module tb_regs;
     error[1] = reserved > limit_words(lanes);
     error[4] = (setting.bc_count < 1) || (setting.bc_count > 16);
     error[5] = (setting.rpt_period == 0);
-    error[2] = mode_not_built(setting.mode);
+    error[2] = mode_not_built(setting.mode) ||
+        (!GDK_CFG_BUILD.autoencoder && setting.ae_select != 0);
+    error[6] = (setting.ae_width == 0) || (setting.ae_width > 8);
     return error;
   endfunction
 
@@ -575,6 +580,7 @@ module tb_regs;
       "lane_lock_status": test_lane_lock_status();
       "ecc_inject": test_ecc_inject();
       "ecc_status": test_ecc_status();
+      "autoencoder": test_autoencoder();
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

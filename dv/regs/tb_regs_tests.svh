@@ -30,6 +30,8 @@ function automatic setting_t default_setting();
   setting.bc_count = 16;
   setting.rpt_period = 1;
   setting.mode = 8'h00;
+  setting.ae_select = '0;
+  setting.ae_width = 4;
   for (int m = 0; m < MaxModules; m++) begin
     setting.reservation[m] = 64;
     setting.cap[m] = 96;
@@ -39,10 +41,10 @@ endfunction
 
 task automatic expect_config_error(string what, setting_t setting);
   logic [63:0] value;
-  logic [ 5:0] expected;
+  logic [ 6:0] expected;
   expected = expected_error(setting);
   read_value(RegStatus, 2, value);
-  check($sformatf("%s: RegConfigError", what), 64'(value[13:8]), 64'(expected));
+  check($sformatf("%s: RegConfigError", what), 64'(value[15:8]), 64'(expected));
   check($sformatf("%s: RegStatus config error", what), 64'(value[StConfigError]),
         64'(expected != 0));
 endtask
@@ -97,13 +99,10 @@ task automatic test_reset_values();
   logic [7:0] build;
   int cells[4] = '{0, 47, 48, 143};
 
-  build = {
-    5'd0, 1'(GDK_CFG_BUILD.repeater), 1'(GDK_CFG_BUILD.super_cell), 1'(GDK_CFG_BUILD.best_choice)
-  };
-  expect_bytes("identity", RegChipId, '{ChipIdValue, RevisionValue, build, 0, 0, 0, 0, 0});
+  build = GDK_CFG_BUILD.autoencoder ? 8'h0F : 8'h00;
+  expect_bytes("identity", RegChipId, '{ChipIdValue, 8'h03, build, 0, 0, 0, 0, 0});
   expect_bytes("control", RegEnable,
-               '{8'h07, 8'd12, 8'd4, 8'd4, 8'd4, 8'd0, 8'd16, 8'd1, 8'd0, 8'd0, 8'd0, 8'd0});
-  expect_zero_bytes("unmapped above the injection register", RegEccInject + 16'd4, 4);
+               '{8'h07, 8'd12, 8'd4, 8'd4, 8'd4, 8'd0, 8'd16, 8'd1, 0, 0, 0, 0, 8'h00, 8'd4, 0, 0});
   expect_bytes("reservations and caps", RegReservation,
                '{8'h40, 0, 8'h40, 0, 8'h40, 0, 0, 0, 8'h60, 0, 8'h60, 0, 8'h60, 0, 0, 0});
   expect_zero_bytes("masks", RegMask, 24);
@@ -122,15 +121,15 @@ task automatic test_reset_values();
 
   // Unmapped addresses
   reg_write(16'h0003, {8'hFF});
-  reg_write(16'h001C, {8'hA5});
+  reg_write(16'h000E, {8'hA5});
   reg_write(16'h0026, {8'h5A, 8'hC3});
   reg_write(RegGain + 16'(2 * TotalCells), {8'hFF, 8'hFF});
   reg_write(RegThreshold + 16'(4 * TotalCells), {8'hFF, 8'hFF, 8'hFF, 8'hFF});
   reg_write(16'h0A00, {8'h12});
   reg_write(16'hFFFF, {8'h34});
   reg_write(RegChipId, {8'h00, 8'h00, 8'h00});
-  expect_bytes("identity after writes", RegChipId, '{ChipIdValue, RevisionValue, build, 0});
-  expect_bytes("unmapped after writes", 16'h001C, '{0, 0});
+  expect_bytes("identity after writes", RegChipId, '{ChipIdValue, 8'h03, build, 0});
+  expect_bytes("unmapped after writes", 16'h000E, '{0, 0});
   expect_bytes("unmapped after writes", 16'h0026, '{0, 0});
   expect_zero_bytes("unmapped after writes", RegGain + 16'(2 * TotalCells), 2);
   expect_zero_bytes("unmapped after writes", RegThreshold + 16'(4 * TotalCells), 4);
@@ -1060,4 +1059,80 @@ task automatic test_ecc_status();
     check("status word uncorrectable after the clear", 64'(last_status.uncorrectable), 64'd0);
     ecc_events = 1'b0;
   end
+endtask
+
+// 10. AUTOENCODER REGISTERS
+typedef struct {
+  logic [15:0] addr;
+  logic [7:0]  written[$];
+  logic [7:0]  expected[$];  // in the default build
+} ae_access_t;
+
+// Each end of each array, from or to an unmapped neighbour where there is one
+ae_access_t ae_ends[8] = '{
+    '{16'h0FFF, '{8'hFF, 8'hE0}, '{8'h00, 8'h20}},
+    '{16'h10D7, '{8'h1F, 8'hFF}, '{8'h1F, 8'h00}},
+    '{16'h1100, '{8'h00, 8'h80}, '{8'h00, 8'h80}},
+    '{16'h110E, '{8'hFF, 8'h7F, 8'hFF}, '{8'hFF, 8'h7F, 8'h00}},
+    '{16'h11FF, '{8'hFF, 8'hA1}, '{8'h00, 8'h21}},
+    '{16'h13FF, '{8'h5E}, '{8'h1E}},
+    '{16'h1400, '{8'h01, 8'h80}, '{8'h01, 8'h80}},
+    '{16'h141E, '{8'hFE, 8'h7F, 8'hFF}, '{8'hFE, 8'h7F, 8'h00}}
+};
+
+// The minimal build ignores every write and reads 0
+task automatic expect_ae_access(string what, ae_access_t access);
+  logic [7:0] expected[$];
+  expected = access.expected;
+  if (!GDK_CFG_BUILD.autoencoder) foreach (expected[index]) expected[index] = 8'h00;
+  expect_bytes(what, access.addr, expected);
+endtask
+
+task automatic test_autoencoder();
+  setting_t setting;
+
+  // Reset values
+  expect_bytes("settings", RegAeSelect, '{8'h00, 8'd4, 8'h00, 8'h00});
+  foreach (ae_ends[index]) begin
+    expect_zero_bytes("weights and biases", ae_ends[index].addr, ae_ends[index].expected.size());
+  end
+
+  // Settings, bits above the fields dropped, and their errors
+  setting = default_setting();
+  reg_write(RegAeSelect, {8'hFF, 8'hFF, 8'hFF, 8'hFF});
+  expect_bytes("settings, every bit written", RegAeSelect, '{8'h07, 8'h0F, 8'h0F, 8'h1F});
+  setting.ae_select = 3'h7;
+  setting.ae_width  = 15;
+  expect_config_error("every setting bit", setting);
+  reg_write(RegAeSelect, {8'h00, 8'h00});
+  setting.ae_select = 3'h0;
+  setting.ae_width  = 0;
+  expect_config_error("width 0", setting);
+  reg_write(RegAeWidth, {8'd9});
+  setting.ae_width = 9;
+  expect_config_error("width 9", setting);
+  reg_write(RegAeSelect, {8'h02, 8'd8, 8'h05, 8'h0A});
+  expect_bytes("settings", RegAeSelect, '{8'h02, 8'd8, 8'h05, 8'h0A});
+  setting.ae_select = 3'h2;
+  setting.ae_width  = 8;
+  expect_config_error("module 1 selected at width 8", setting);
+  reg_write(RegAeSelect, {8'h00, 8'd4, 8'h00, 8'h00});
+  expect_config_error("settings back at reset", default_setting());
+
+  // Held commits with the crossing phase stopped, then in the weight set once it runs
+  foreach (ae_ends[index]) reg_write(ae_ends[index].addr, ae_ends[index].written);
+  foreach (ae_ends[index]) expect_ae_access("written without crossings", ae_ends[index]);
+  start_traffic(1'b1);
+  wait_crossings(8);
+  foreach (ae_ends[index]) expect_ae_access("with crossings", ae_ends[index]);
+
+  // Written while crossings run
+  ae_ends[0].written  = '{8'h00, 8'h1F};
+  ae_ends[0].expected = '{8'h00, 8'h1F};
+  ae_ends[7].written  = '{8'h00, 8'h80};
+  ae_ends[7].expected = '{8'h00, 8'h80};
+  reg_write(ae_ends[0].addr, ae_ends[0].written);
+  reg_write(ae_ends[7].addr, ae_ends[7].written);
+  expect_ae_access("first convolution weight rewritten", ae_ends[0]);
+  expect_ae_access("last dense bias rewritten", ae_ends[7]);
 endtask
