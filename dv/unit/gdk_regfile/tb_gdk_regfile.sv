@@ -635,8 +635,10 @@ module tb_gdk_regfile;
     end
     m_pending = remaining;
 
-    // Weights and biases reach the output at the end of the first tick.first cycle after the commit
-    while (m_ae_pending.size() > 0 && m_ae_pending[0].cycle < model_cycle && tick.first) begin
+    // Weights and biases reach the output at the end of the first tick.first cycle after the
+    // commit, or of the cycle after it while the crossing phase is stopped
+    while (m_ae_pending.size() > 0 && m_ae_pending[0].cycle < model_cycle
+        && (tick.first || !tick.run)) begin
       ae_place(m_ae_pending[0].base, m_ae_pending[0].value);
       void'(m_ae_pending.pop_front());
     end
@@ -1298,6 +1300,12 @@ module tb_gdk_regfile;
         expect_value("ae_shift2", 64'(ctrl[build].ae_shift2), 64'(value[12:8]));
       end
     end
+
+    // With the crossing phase stopped the weight set takes a commit one cycle later
+    bus_write(RegAeDenseWeight + 16'd5, 8'h2A);
+    expect_ae_output(16'h205, 16'h0000);
+    step();
+    expect_ae_output(16'h205, 16'h002A);
 
     // Weights and biases at their extremes, committed in either phase
     tick_enabled = 1'b1;
