@@ -43,17 +43,17 @@ module gdk_conc
   );
 
   // REGISTER ACCESS
-  gdk_reg_req_t                             reg_req;
-  gdk_reg_rsp_t                             reg_rsp;
-  gdk_ctrl_t                                ctrl;
-  logic         [TotalCells-1:0][GainW-1:0] gain;
-  logic         [TotalCells-1:0][ ThrW-1:0] threshold;
-  logic                                     config_error;
-  logic                                     overflow;
+  gdk_reg_req_t                                reg_req;
+  gdk_reg_rsp_t                                reg_rsp;
+  gdk_ctrl_t                                   ctrl;
+  logic            [TotalCells-1:0][GainW-1:0] gain;
+  logic            [TotalCells-1:0][ ThrW-1:0] threshold;
+  logic                                        config_error;
+  logic                                        overflow;
 
   // verilator lint_off UNUSEDSIGNAL
   // The minimal build has no engine to read the weights
-  gdk_ae_weights_t ae_weights;
+  gdk_ae_weights_t                             ae_weights;
   // verilator lint_on UNUSEDSIGNAL
 
   gdk_i2c_target u_i2c_target (
@@ -197,13 +197,13 @@ module gdk_conc
         gdk_ae_in_t cells;
 
         always_comb begin
-          cells.valid  = cal.valid;
-          cells.half   = cal.half;
-          cells.code   = cal.code[m];
+          cells.valid = cal.valid;
+          cells.half = cal.half;
+          cells.code = cal.code[m];
           cells.mask   = cal.half ? cal.token.mask[m][MaxCells-1:HalfCells] :
               cal.token.mask[m][HalfCells-1:0];
           cells.select = cal.token.ae_select[m];
-          cells.width  = cal.token.ae_width;
+          cells.width = cal.token.ae_width;
           cells.shift1 = cal.token.ae_shift1;
           cells.shift2 = cal.token.ae_shift2;
         end

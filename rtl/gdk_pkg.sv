@@ -360,7 +360,7 @@ package gdk_pkg;
     gdk_mode_e                      mode;
     logic [BcCountW-1:0]            bc_count;
     logic [RptPeriodW-1:0]          rpt_period;
-    logic                           ae_select;  // autoencoder packet, whatever mode holds
+    logic                           ae_select;   // autoencoder packet, whatever mode holds
     logic [AeWidthW-1:0]            ae_width;
   } gdk_sel_module_t;
 
