@@ -25,6 +25,11 @@ module gdk_regfile_ae
   localparam int unsigned Biases = AeFilters + AeLatents;
   localparam int unsigned WeightIndexW = $clog2(Weights);
   localparam int unsigned BiasIndexW = $clog2(Biases);
+  localparam int unsigned ConvWeightOffsetW = $clog2(ConvWeights);
+  localparam int unsigned DenseWeightOffsetW = $clog2(DenseWeights);
+  localparam int unsigned ConvBiasOffsetW = $clog2(AeFilters);
+  localparam int unsigned DenseBiasOffsetW = $clog2(AeLatents);
+  localparam int unsigned OffsetW = DenseWeightOffsetW;
 
   typedef struct packed {
     logic [Biases-1:0][AeBiasW-1:0]    bias;    // convolution biases first
@@ -32,22 +37,27 @@ module gdk_regfile_ae
   } weight_set_t;
 
   typedef struct packed {
-    logic                    valid;
-    logic                    bias;   // else a weight
-    logic [WeightIndexW-1:0] index;
-    logic [AeBiasW-1:0]      value;
+    logic               valid;
+    logic               bias;    // else a weight
+    logic               dense;   // else a convolution register
+    logic [OffsetW-1:0] offset;  // within its group
+    logic [AeBiasW-1:0] value;
   } pending_t;
 
   // ADDRESS DECODE
-  logic                    conv_weight_hit;
-  logic                    conv_bias_hit;
-  logic                    dense_weight_hit;
-  logic                    dense_bias_hit;
-  logic                    weight_hit;
-  logic                    bias_hit;
-  logic                    high_byte;
-  logic [WeightIndexW-1:0] weight_index;
-  logic [  BiasIndexW-1:0] bias_index;
+  // Every group starts on a boundary of its own size, so its offset is taken from the low address
+  // bits. An adder here would sit in the read path from the address to the read data.
+  logic                          conv_weight_hit;
+  logic                          conv_bias_hit;
+  logic                          dense_weight_hit;
+  logic                          dense_bias_hit;
+  logic                          weight_hit;
+  logic                          bias_hit;
+  logic                          high_byte;
+  logic [ ConvWeightOffsetW-1:0] conv_weight_offset;
+  logic [DenseWeightOffsetW-1:0] dense_weight_offset;
+  logic [   ConvBiasOffsetW-1:0] conv_bias_offset;
+  logic [  DenseBiasOffsetW-1:0] dense_bias_offset;
 
   assign conv_weight_hit = register_hit(address, RegAeConvWeight, ConvWeights);
   assign conv_bias_hit = register_hit(address, RegAeConvBias, 2 * AeFilters);
@@ -57,16 +67,10 @@ module gdk_regfile_ae
   assign bias_hit = conv_bias_hit || dense_bias_hit;
   assign high_byte = address[0];
 
-  always_comb begin
-    weight_index = WeightIndexW'(address - RegAeConvWeight);
-    if (dense_weight_hit) begin
-      weight_index = WeightIndexW'(ConvWeights) + WeightIndexW'(address - RegAeDenseWeight);
-    end
-    bias_index = BiasIndexW'((address - RegAeConvBias) >> 1);
-    if (dense_bias_hit) begin
-      bias_index = BiasIndexW'(AeFilters) + BiasIndexW'((address - RegAeDenseBias) >> 1);
-    end
-  end
+  assign conv_weight_offset = address[ConvWeightOffsetW-1:0];
+  assign dense_weight_offset = address[DenseWeightOffsetW-1:0];
+  assign conv_bias_offset = address[ConvBiasOffsetW:1];
+  assign dense_bias_offset = address[DenseBiasOffsetW:1];
 
   // PENDING COMMIT
   // A commit waits for the end of the next first cycle, so every layer of a crossing reads one
@@ -91,14 +95,16 @@ module gdk_regfile_ae
       pending <= '{
           valid: 1'b1,
           bias: 1'b0,
-          index: weight_index,
+          dense: dense_weight_hit,
+          offset: dense_weight_hit ? OffsetW'(dense_weight_offset) : OffsetW'(conv_weight_offset),
           value: AeBiasW'(wdata[AeWeightW-1:0])
       };
     end else if (commit_bias) begin
       pending <= '{
           valid: 1'b1,
           bias: 1'b1,
-          index: WeightIndexW'(bias_index),
+          dense: dense_bias_hit,
+          offset: dense_bias_hit ? OffsetW'(dense_bias_offset) : OffsetW'(conv_bias_offset),
           value: {wdata, shadow_low}
       };
     end else if (apply) begin
@@ -115,13 +121,26 @@ module gdk_regfile_ae
   assign voted = (copy[0] & copy[1]) | (copy[0] & copy[2]) | (copy[1] & copy[2]);
   assign disagree = (copy[0] ^ copy[1]) | (copy[0] ^ copy[2]);
 
+  // Set index
+  logic [WeightIndexW-1:0] pending_weight;
+  logic [  BiasIndexW-1:0] pending_bias;
+
+  always_comb begin
+    pending_weight = WeightIndexW'(pending.offset);
+    pending_bias   = BiasIndexW'(pending.offset);
+    if (pending.dense) begin
+      pending_weight = WeightIndexW'(ConvWeights) + WeightIndexW'(pending.offset);
+      pending_bias   = BiasIndexW'(AeFilters) + BiasIndexW'(pending.offset);
+    end
+  end
+
   always_comb begin
     next_set = voted;
     if (apply && pending.bias) begin
-      next_set.bias[pending.index[BiasIndexW-1:0]] = pending.value;
+      next_set.bias[pending_bias] = pending.value;
     end
     if (apply && !pending.bias) begin
-      next_set.weight[pending.index] = pending.value[AeWeightW-1:0];
+      next_set.weight[pending_weight] = pending.value[AeWeightW-1:0];
     end
   end
 
@@ -159,34 +178,74 @@ module gdk_regfile_ae
       };
 
   // READ DATA
-  logic [AeWeightW-1:0] weight_read;
+  logic                 conv_weight_pending;
+  logic                 dense_weight_pending;
+  logic                 conv_bias_pending;
+  logic                 dense_bias_pending;
+  logic [AeWeightW-1:0] conv_weight_read;
+  logic [AeWeightW-1:0] dense_weight_read;
+  logic [  AeBiasW-1:0] conv_bias_read;
+  logic [  AeBiasW-1:0] dense_bias_read;
   logic [  AeBiasW-1:0] bias_read;
 
+  assign conv_weight_pending = pending.valid && !pending.bias && !pending.dense
+      && (pending.offset == OffsetW'(conv_weight_offset));
+  assign dense_weight_pending = pending.valid && !pending.bias && pending.dense
+      && (pending.offset == OffsetW'(dense_weight_offset));
+  assign conv_bias_pending = pending.valid && pending.bias && !pending.dense
+      && (pending.offset == OffsetW'(conv_bias_offset));
+  assign dense_bias_pending = pending.valid && pending.bias && pending.dense
+      && (pending.offset == OffsetW'(dense_bias_offset));
+
   always_comb begin
-    weight_read = '0;
-    bias_read   = '0;
-    for (int w = 0; w < Weights; w++) begin
-      weight_read |= voted.weight[w] & {AeWeightW{weight_index == WeightIndexW'(w)}};
+    conv_weight_read = '0;
+    dense_weight_read = '0;
+    conv_bias_read = '0;
+    dense_bias_read = '0;
+    for (int w = 0; w < ConvWeights; w++) begin
+      conv_weight_read |= voted.weight[w]
+          & {AeWeightW{conv_weight_offset == ConvWeightOffsetW'(w)}};
     end
-    for (int b = 0; b < Biases; b++) begin
-      bias_read |= voted.bias[b] & {AeBiasW{bias_index == BiasIndexW'(b)}};
+    for (int w = 0; w < DenseWeights; w++) begin
+      dense_weight_read |= voted.weight[ConvWeights+w]
+          & {AeWeightW{dense_weight_offset == DenseWeightOffsetW'(w)}};
     end
-    if (pending.valid && !pending.bias && (pending.index == weight_index)) begin
-      weight_read = pending.value[AeWeightW-1:0];
+    for (int b = 0; b < AeFilters; b++) begin
+      conv_bias_read |= voted.bias[b] & {AeBiasW{conv_bias_offset == ConvBiasOffsetW'(b)}};
     end
-    if (pending.valid && pending.bias && (pending.index[BiasIndexW-1:0] == bias_index)) begin
-      bias_read = pending.value;
+    for (int b = 0; b < AeLatents; b++) begin
+      dense_bias_read |= voted.bias[AeFilters+b]
+          & {AeBiasW{dense_bias_offset == DenseBiasOffsetW'(b)}};
     end
-    rdata = '0;
-    if (weight_hit) begin
-      rdata = RegDataW'(weight_read);
+
+    if (conv_weight_pending) begin
+      conv_weight_read = pending.value[AeWeightW-1:0];
     end
-    if (bias_hit) begin
-      rdata = bias_read[RegDataW*high_byte+:RegDataW];
+    if (dense_weight_pending) begin
+      dense_weight_read = pending.value[AeWeightW-1:0];
     end
+    if (conv_bias_pending) begin
+      conv_bias_read = pending.value;
+    end
+    if (dense_bias_pending) begin
+      dense_bias_read = pending.value;
+    end
+
+    bias_read = ({AeBiasW{conv_bias_hit}} & conv_bias_read)
+        | ({AeBiasW{dense_bias_hit}} & dense_bias_read);
+    rdata = (RegDataW'({AeWeightW{conv_weight_hit}} & conv_weight_read))
+        | (RegDataW'({AeWeightW{dense_weight_hit}} & dense_weight_read))
+        | ({RegDataW{bias_hit}} & bias_read[RegDataW*high_byte+:RegDataW]);
   end
 
   // ASSERTIONS
+  if (RegAeConvWeight % (2 ** ConvWeightOffsetW) != 0
+      || RegAeDenseWeight % (2 ** DenseWeightOffsetW) != 0
+      || RegAeConvBias % (2 ** (ConvBiasOffsetW + 1)) != 0
+      || RegAeDenseBias % (2 ** (DenseBiasOffsetW + 1)) != 0) begin : g_base_check
+    $error("gdk_regfile_ae: a weight or bias group does not start on a boundary of its size");
+  end
+
   if (REGISTERS != Weights + Biases) begin : g_count_check
     $error("gdk_regfile_ae: the upset port counts %0d registers", Weights + Biases);
   end
