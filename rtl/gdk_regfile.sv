@@ -38,9 +38,12 @@ module gdk_regfile
   localparam int unsigned ShadowBytes = 5;
   localparam int unsigned CellIndexW = 8;
   localparam int unsigned ModeW = ModeCodeW * MaxModules;
-  localparam int unsigned ControlRegs = 16 + 5 * MaxModules;
-  localparam int unsigned InjectUpset = 11 + 5 * MaxModules;
+  localparam int unsigned ModuleUpset = 11;
+  localparam int unsigned ModuleRegs = 5;
+  localparam int unsigned InjectUpset = ModuleUpset + ModuleRegs * MaxModules;
   localparam int unsigned AeUpset = InjectUpset + 1;
+  localparam int unsigned AeSettings = 4;
+  localparam int unsigned ControlRegs = AeUpset + AeSettings;
   localparam int unsigned AeRegs = AeFilters * AeChannels * AeKernel * AeKernel
       + AeLatents * AeConvOutputs + AeFilters + AeLatents;
   localparam int unsigned AeGroups = (AeRegs + MaxCells - 1) / MaxCells;
@@ -387,7 +390,7 @@ module gdk_regfile
               && (reservation_module == m)),
         .load_value(occupancy_word),
         .value(reservation_staged[m]),
-        .upset(control_upset[11+5*m])
+        .upset(control_upset[ModuleUpset+ModuleRegs*m])
     );
 
     gdk_tmr_reg #(
@@ -399,7 +402,7 @@ module gdk_regfile
         .load(buffer_apply),
         .load_value(reservation_staged[m]),
         .value(reservation_active[m]),
-        .upset(control_upset[12+5*m])
+        .upset(control_upset[ModuleUpset+ModuleRegs*m+1])
     );
 
     gdk_tmr_reg #(
@@ -411,7 +414,7 @@ module gdk_regfile
         .load(write_request && cap_hit && cap_offset[0] && (cap_module == m)),
         .load_value(occupancy_word),
         .value(cap_staged[m]),
-        .upset(control_upset[13+5*m])
+        .upset(control_upset[ModuleUpset+ModuleRegs*m+2])
     );
 
     gdk_tmr_reg #(
@@ -423,7 +426,7 @@ module gdk_regfile
         .load(buffer_apply),
         .load_value(cap_staged[m]),
         .value(cap_active[m]),
-        .upset(control_upset[14+5*m])
+        .upset(control_upset[ModuleUpset+ModuleRegs*m+3])
     );
 
     gdk_tmr_reg #(
@@ -435,7 +438,7 @@ module gdk_regfile
         .load(write_request && mask_hit && (mask_byte == LastMaskByte) && (mask_module == m)),
         .load_value(mask_word),
         .value(mask[m]),
-        .upset(control_upset[15+5*m])
+        .upset(control_upset[ModuleUpset+ModuleRegs*m+4])
     );
   end
 
@@ -656,8 +659,8 @@ module gdk_regfile
     end
   end
 
-  // Add the group counts in a balanced tree to keep the sum within one cycle. A chain of 23
-  // adders is too deep for the clock.
+  // Add the group counts in a balanced tree to keep the sum within one cycle. A chain of one
+  // adder per group is too deep for the clock.
   logic [2*UpsetLeaves-1:1][UpsetSumW-1:0] upset_tree;
 
   always_comb begin
@@ -800,8 +803,8 @@ module gdk_regfile
 
   // ASSERTIONS
   localparam int unsigned SwitchedW = MaxModules + LaneCountW + 2 * MaxModules * OccW;
-  localparam logic [MaxModules-1:0] AeModules = CFG.autoencoder ? MaxModules'((1 << CFG.modules) - 1)
-      : '0;
+  localparam logic [MaxModules-1:0] AeModules =
+      CFG.autoencoder ? MaxModules'((1 << CFG.modules) - 1) : '0;
 
   logic [SwitchedW-1:0] switched;
   logic [LaneHdrW-1:0] latency;
