@@ -15,8 +15,9 @@ Testbench              Runs                            What it covers
                                                        spikes shorter than the filter, an access in the first cycle after reset
 ``gdk_regfile``        reset to midreset               every register class, staging and apply, commit and latch rules, status
                                                        and counters, config errors in both builds, forced upsets, a cycle-level
-                                                       model of the map, the autoencoder registers with the weight output and
-                                                       the cycle in which its write slot takes a commit
+                                                       model of the map, the autoencoder registers with the weight output,
+                                                       the cycle in which its write slot takes a commit, and an upset of two
+                                                       registers in one copy of the weight set
 ``gdk_aligner``        lock to cpair                   lane model with latency, skew, bit slips, repeated words, corrupted
                                                        headers and missing words, lock and loss, delay range, counter reset in
                                                        flight, whole-word slip relock, link reset, snapshot, pairs of counter

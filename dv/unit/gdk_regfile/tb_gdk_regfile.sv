@@ -1374,7 +1374,30 @@ module tb_gdk_regfile;
     release dut_minimal.u_rpt_period.g_copy[0].u_copy.stored;
   endtask
 
+  // Copy 1 of the weight set with the lowest bit of the first convolution weight and one bit of
+  // the last dense bias inverted, two registers at once. The minimal build has no weight set and
+  // takes two other registers in the same cycle, so both builds count the same.
+  localparam int unsigned AeSetBits = $bits(dut.g_ae.u_ae.g_copy[1].u_copy.stored);
+  localparam int unsigned AeLastBiasBit = AeSetBits - 5;
+
+  task automatic upset_weight_set();
+    logic [AeSetBits-1:0] flipped;
+    flipped = dut.g_ae.u_ae.g_copy[1].u_copy.stored;
+    flipped[0] = !flipped[0];
+    flipped[AeLastBiasBit] = !flipped[AeLastBiasBit];
+    forced_value[0] = 64'(dut_minimal.u_enable_active.g_copy[2].u_copy.stored) ^ 64'h1;
+    forced_value[1] = 64'(dut_minimal.g_cell[5].u_threshold.g_copy[0].u_copy.stored) ^ 64'h4;
+    force dut.g_ae.u_ae.g_copy[1].u_copy.stored = flipped;
+    force dut_minimal.u_enable_active.g_copy[2].u_copy.stored = forced_value[0][MaxModules-1:0];
+    force dut_minimal.g_cell[5].u_threshold.g_copy[0].u_copy.stored = forced_value[1][ThrW-1:0];
+    #1;
+    release dut.g_ae.u_ae.g_copy[1].u_copy.stored;
+    release dut_minimal.u_enable_active.g_copy[2].u_copy.stored;
+    release dut_minimal.g_cell[5].u_threshold.g_copy[0].u_copy.stored;
+  endtask
+
   task automatic test_upset();
+    gdk_ae_weights_t weights_before;
     logic [11:0] gain_before;
     tick_enabled = 1'b1;
     traffic = 1'b1;
@@ -1407,6 +1430,20 @@ module tb_gdk_regfile;
     idle(5);
     bus_read(RegUpsets);
     expect_value("upset count after a double upset", 64'(read_data[0]), 64'd8);
+    bus_read(RegUpsets + 16'd1);
+    idle(20);
+
+    // Two registers of the weight set, outvoted and counted
+    weights_before = ae_weights[0];
+    upset_marker = 2;
+    upset_weight_set();
+    expect_value("weights during the upset", 64'(ae_weights[0] == weights_before), 64'd1);
+    step();
+    expect_value("weights after the upset", 64'(ae_weights[0] == weights_before), 64'd1);
+    expect_value("weight copy repaired", 64'(|dut.g_ae.u_ae.upset), 64'd0);
+    idle(5);
+    bus_read(RegUpsets);
+    expect_value("upset count after the weight set upset", 64'(read_data[0]), 64'd10);
     bus_read(RegUpsets + 16'd1);
     idle(20);
     foreach (mapped_addresses[i]) if (mapped_addresses[i] < 16'h0100) bus_read(mapped_addresses[i]);
