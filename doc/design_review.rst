@@ -139,6 +139,51 @@ Found during design
      - A searching lane neither counts nor locks while a counter reset is less than 16 crossings old, so it locks only on words sent after the reset.
      - ``top/count_link`` (link resets in the first, a middle and the last crossing of the count-up after a counter reset, with the aligner model), ``gdk_aligner/cpair`` (a link reset two crossings after a counter reset, against the unit model).
 
+Review of the autoencoder mode
+------------------------------
+
+The plan of the autoencoder mode was reviewed on its own before design work, with the requirements, the plan and the documents of the block as built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 26 26
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Tests and runs
+   * - DR-20
+     - Three modules in the mode at ``W = 6`` on 12 lanes need 96 words in eight rows, where the lanes carry 95 because of the status slot, so about 1.4 % of packets are truncated after some 2,000 crossings, and about 26 % at ``W`` of 7 or 8.
+     - serious
+     - The specification gives the count and words of every ``W`` and says that three modules fit twelve lanes with ``W`` up to 4.
+     - ``top/ae_profiles`` (``W = 4``, no truncation, latency within 16 cycles), ``top/ae_truncation`` (``W`` of 6 and 8, truncations counted and every decision checked by the allocator model), ``target_latency_ae``.
+   * - DR-21
+     - Cycles ``a + 5`` and ``a + 7`` held a resolving add, an activation, a shift, a saturation and a multiply with its tree, and no cycle can be added within the latency bound.
+     - serious
+     - The convolution sum is resolved in ``a + 4`` and ``a + 7`` keeps only the latent step. One engine was synthesized at the slow corner before the rest of the mode, with all 32 dense inputs in ``a + 6`` as the fallback.
+     - ``make synth-unit UNIT=gdk_ae`` (slack per engine cycle in the test plan), ``target_latency_ae``. The layout of the engine has not been run.
+   * - DR-22
+     - A weight commit at a crossing boundary lands between ``a + 3`` and ``a + 4``, so one crossing multiplies cell 16 by the old weight and cell 24 by the new one.
+     - serious
+     - A weight or bias commit waits in a write slot and becomes visible as a second cycle begins, with one apply rule per layer. ``W`` and both shifts travel in the crossing token.
+     - ``gdk_regfile/ae`` (the cycle in which the slot takes a commit in either phase), ``gdk_ae/weights`` (weights changed at second cycles with crossings in flight), ``top/ae_switch`` (a convolution and a dense weight rewritten under traffic, checked by the model with the per-layer rule). Writes of every setting in both cycles of a crossing under traffic are not yet tested.
+   * - DR-23
+     - ``Mode`` has two bits per module and all four values are used, so a fifth mode cannot be selected there.
+     - minor
+     - A new one-byte register, ``AeSelect``, has one bit per module.
+     - ``regs/autoencoder`` in both builds, ``gdk_regfile/ae``, ``top/ae_minimal`` (the configuration error of the minimal build), ``top/ae_switch``.
+   * - DR-24
+     - ``W`` changed between the allocation request and the packing writes four words into a three-word allocation and corrupts the occupancy.
+     - minor
+     - ``W`` is captured in the crossing token.
+     - ``top/ae_switch`` (``W`` changed under traffic, each crossing's count and length checked by the model), ``gdk_packer`` (count and request length of every ``W``).
+   * - DR-25
+     - The convolution needs about 360 multipliers per module, not 320, and an idle engine kept toggling between two products.
+     - minor
+     - The counts are corrected. The codes are gated to zero and the activations load zeros outside the mode.
+     - ``make synth-unit UNIT=gdk_ae`` reports the area. Power is not measured.
+
 Review of the buffer ECC
 ------------------------
 
