@@ -1377,7 +1377,7 @@ module tb_gdk_regfile;
   // Copy 1 of the weight set with the lowest bit of the first convolution weight and one bit of
   // the last dense bias inverted, two registers at once. The minimal build has no weight set and
   // takes two other registers in the same cycle, so both builds count the same.
-  localparam int unsigned AeSetBits = $bits(dut.g_ae.u_ae.g_copy[1].u_copy.stored);
+  localparam int unsigned AeSetBits = $bits(gdk_ae_weights_t);
   localparam int unsigned AeLastBiasBit = AeSetBits - 5;
 
   task automatic upset_weight_set();
