@@ -13,7 +13,7 @@ pin_max            = 3.75
 # Sized for about 45 % cell utilization, or for the ports two tracks apart where those need more edge.
 timing_CORE      = 100
 i2c_target_CORE  = 100
-regfile_CORE     = 1700
+regfile_CORE     = 2700
 aligner_CORE     = 1300
 calib_CORE       = 1450
 select_CORE      = 1800
