@@ -16,20 +16,20 @@ Unit                Top module             Cells, whole    Laid out             
 ==================  =====================  ==============  =====================  =================================
 timing              ``gdk_timing``         246             whole
 I2C target          ``gdk_i2c_target``     365             whole
-register file       ``gdk_regfile``        92,257          1 module (42,583)      gains and thresholds of 144 cells
-aligner             ``gdk_aligner``        133,835         1 module (44,764)      36 lanes of 32-offset search
+register file       ``gdk_regfile``        152,225         1 module (101,184)     gains and thresholds of 144 cells
+aligner             ``gdk_aligner``        134,110         1 module (45,067)      36 lanes of 32-offset search
 calibration         ``gdk_calib``          42,965          whole
-selector            ``gdk_select``         19,711          whole
+selector            ``gdk_select``         19,877          whole
 best choice         ``gdk_best_choice``    55,019          whole
 super trigger cell  ``gdk_stc``            16,656          whole
 repeater            ``gdk_repeater``       13,424          whole
-packer              ``gdk_packer``         26,307          whole
+packer              ``gdk_packer``         26,685          whole
 allocator           ``gdk_alloc``          7,541           whole
 buffer              ``gdk_buffer``         131,046         96 words (69,431)      384 words of flops
 output formatter    ``gdk_outfmt``         5,151           whole
 ==================  =====================  ==============  =====================  =================================
 
-The cell counts are those of ``make synth-unit`` with the unit's file list. Calibration and best choice are above 40,000 cells and are laid out whole, because their half-select fan-out and sorting network are the paths we most need to see after layout.
+The cell counts are those of ``make synth-unit`` with the unit's file list. Calibration and best choice are above 40,000 cells and are laid out whole, because their half-select fan-out and sorting network are the paths we most need to see after layout. The register file stays above 40,000 cells at one module, because the weight set of the autoencoder does not shrink with the module count. It was laid out at that size, which took about 4 minutes. The autoencoder engine is not in the table and has not been laid out.
 
 Port delays
 -----------
@@ -82,21 +82,21 @@ Path              Content
 Results
 -------
 
-Every unit passes at both corners with every net routed and no router DRC violation. The register file was laid out again for the buffer ECC (``make pnr-regfile``) with the split budget of ``inject_done``. The allocator, the buffer and the formatter were laid out again when the read response came to carry voted start bits and tags and the lead of the window, and the allocator's error flag learned the discarded packets (``make pnr-alloc pnr-buffer pnr-outfmt``). The buffer's worst setup path is still the injection report (0.915 ns at the slow corner). The other units have not changed since the last full ``make -j4 pnr``, which took 21 minutes with four units laid out at a time. The cells are those after layout, with the port and hold buffers and without fill. Slacks are in ns, from the parasitics extracted from the routed layout.
+Every unit passes at both corners with every net routed and no router DRC violation. The register file, the aligner, the selector and the packer were laid out again for the autoencoder mode (``make pnr-packer pnr-select pnr-aligner pnr-regfile``). The register file now holds the weight set, and its 11,288 pins set its core side at 2700 um, where the 1700 um core failed pin placement. Its worst setup path is the reset recovery into the status hold register (1.70 ns at the slow corner). The allocator, the buffer and the formatter were laid out again when the read response came to carry voted start bits and tags and the lead of the window, and the allocator's error flag learned the discarded packets (``make pnr-alloc pnr-buffer pnr-outfmt``). The buffer's worst setup path is still the injection report (0.915 ns at the slow corner). The other units have not changed since the last full ``make -j4 pnr``, which took 21 minutes with four units laid out at a time. The cells are those after layout, with the port and hold buffers and without fill. Slacks are in ns, from the parasitics extracted from the routed layout.
 
 ===========  ========  ======  ========  =======  ==========  =========  ==========  =========  ========  ===
 Unit         Size      Cells   Area um2  Die mm2  Setup slow  Hold slow  Setup fast  Hold fast  Unrouted  DRC
 ===========  ========  ======  ========  =======  ==========  =========  ==========  =========  ========  ===
 timing       whole     390     6044      0.020    4.503       0.354      8.129       0.201      0         0
 i2c_target   whole     508     8428      0.020    7.815       0.535      8.965       0.197      0         0
-regfile      1 module  49675   756841    3.028    4.160       0.270      6.630       0.181      0         0
-aligner      1 module  57981   826668    1.796    6.457       0.265      7.815       0.171      0         0
+regfile      1 module  123422  2036120   7.508    1.702       0.463      6.300       0.185      0         0
+aligner      1 module  57778   825723    1.796    6.452       0.235      7.843       0.177      0         0
 calib        whole     52831   722164    2.220    3.680       0.296      7.154       0.159      0         0
-select       whole     34236   465310    3.386    3.495       0.332      7.310       0.180      0         0
+select       whole     31711   430604    3.386    3.353       0.374      7.237       0.184      0         0
 best_choice  whole     64620   762335    1.300    5.979       0.302      8.221       0.190      0         0
 stc          whole     20341   258427    0.884    4.723       0.284      7.640       0.183      0         0
 repeater     whole     21513   364896    0.792    8.134       0.305      9.112       0.197      0         0
-packer       whole     37818   555557    2.372    2.944       0.220      6.970       0.178      0         0
+packer       whole     37869   556573    2.372    3.666       0.253      7.270       0.165      0         0
 alloc        whole     8437    92298     0.250    3.532       0.283      7.149       0.184      0         0
 buffer       96 words  83190   1016250   2.132    0.915       0.422      1.988       0.196      0         0
 outfmt       whole     6708    84582     0.270    0.997       0.239      2.030       0.190      0         0
@@ -104,6 +104,6 @@ outfmt       whole     6708    84582     0.270    0.997       0.239      2.030  
 
 Best choice places its entries by rank, one level of compares a stage, and keeps 5.98 ns at the slow corner. In calibration the worst path ends at the ``cal`` output. The buffer has the least slack of all (0.92 ns), in its injection report. The formatter keeps 1.00 ns, from the visible count of the read response to the read request under the 7 ns output delay, where it had 0.57 ns while it voted the start bits itself.
 
-The hold slacks are below the 0.2 ns margin in places, because the margin steers the repair and is not a limit. The die of the wide units is set by their ports, which is why select has a cell utilization of about 14 % and the register file of about 25 %.
+The hold slacks are below the 0.2 ns margin in places, because the margin steers the repair and is not a limit. The die of the wide units is set by their ports, which is why select has a cell utilization of about 14 % and the register file of about 28 %.
 
 Not run: the KLayout DRC and LVS decks of the PDK on the merged GDS, and any layout of the default build as a whole.
