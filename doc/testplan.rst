@@ -450,10 +450,11 @@ Test                           What it covers
 ``forced_upset``               Three single-bit upsets of one copy of a triplicated register under traffic (best-choice count, a gain, a mask, a threshold, active enables, a staged cap, active lane count or mode), the upset counter advancing by one each time, every register reading its written value, and three packets per crossing with consecutive crossing ids throughout
 ``ecc_inject``                 ``EccInject`` reset value, every field written and read back, the bits above the fields, an upset of one copy outvoted and counted in ``Upsets``, a reset in mid-traffic with an access in the first cycle after it, and an injection with a word index of 42 or more that stays armed under traffic, in both builds
 ``ecc_status``                 ``EccCorrected``, ``EccUncorrectable`` and ``Status`` bit 5 from forced error counts of the formatter, the W1C clear, and the uncorrectable bit of the next status word
+``autoencoder``                Reset values of ``AeSelect``, ``AeWidth`` and both shifts, read back with the bits above each field, a weight and a bias at each end of each array and their unmapped neighbours, writes before the first strobe and while crossings run, ``ConfigError`` bits 2 and 6, and in the minimal build every weight and bias address unmapped
 ``lane_lock_status``           All 36 lanes locked after traffic starts, one quiet lane losing lock and relocking, the lock-lost status bit, the status word unlocked flag, every lane dropping at a link reset, a reference latency that takes effect only at the next link reset and puts every lane out of range, and the per-module relock and lock-loss counters
 =============================  ==================================================================================
 
-The runs are listed in ``dv/regs/tests.txt``. The default build runs every test, the minimal build runs ``reset_values``, ``write_read`` and ``config_error``, and the ``reset_values`` and ``first_cycle_after_reset`` runs also start once from a random initial state.
+The runs are listed in ``dv/regs/tests.txt``. The default build runs every test, the minimal build runs ``reset_values``, ``write_read``, ``config_error``, ``ecc_inject`` and ``autoencoder``, and the ``reset_values`` and ``first_cycle_after_reset`` runs also start once from a random initial state.
 
 Netlist tests
 -------------
