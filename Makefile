@@ -178,7 +178,8 @@ formal-proofs: formal-check-tools
 # The runner translates each file list once into {cache}, compiles it there with COV_COMPILE and gives every run
 # its own data file. The translation is one job of the pool, and the compiling make takes as many jobs as the
 # pool has free. Verilator would join the C++ of a one-job translation into a single file, which one compiler
-# then spends most of the build on, so --output-groups 0 keeps the files apart.
+# then spends most of the build on, so --output-groups 0 keeps the files apart. A model compiles at
+# COVERAGE_OPT unless the tests.txt of its directory has an optimize line.
 COVERAGE_OUT        := $(OUT)/coverage
 COVERAGE_CONTROL    := dv/coverage/verilator.vlt
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
@@ -190,12 +191,13 @@ COVERAGE_OPT        ?= -O1
 
 COV_BUILD       := verilator --cc --exe --main --timing --assert --coverage-line --x-initial unique -Wno-fatal \
                    -j 1 --output-groups 0 --top-module {top} --Mdir {cache} -o sim $(COVERAGE_CONTROL) -f {filelist}
-COV_COMPILE     := $(MAKE) -C {cache} -f V{top}.mk OPT_FAST=$(COVERAGE_OPT) OPT_GLOBAL=$(COVERAGE_OPT)
+COV_COMPILE     := $(MAKE) -C {cache} -f V{top}.mk OPT_FAST={optimize} OPT_GLOBAL={optimize}
+COV_OPTIMIZE    := $(COVERAGE_OPT)
 COV_RUN         := {cache}/sim +verilator+seed+{seed} +verilator+coverage+file+{run}.dat
 COV_RANDOM_INIT := +verilator+rand+reset+2
 COV_ERROR_REGEX := %(Error|Fatal)
 COV_RESULT      := {run}.dat
-export COV_BUILD COV_COMPILE COV_RUN COV_RANDOM_INIT COV_ERROR_REGEX COV_RESULT
+export COV_BUILD COV_COMPILE COV_RUN COV_RANDOM_INIT COV_ERROR_REGEX COV_RESULT COV_OPTIMIZE
 
 # The report is written even when a run fails, and the target then fails after it.
 coverage: check-coverage-tools

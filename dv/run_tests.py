@@ -22,8 +22,8 @@ import time
 from collections import namedtuple
 from pathlib import Path
 
-DIRECTIVE = re.compile(r"#\s*(dut|filelist)\s*:\s*(\S+)\s*$")
-Run = namedtuple("Run", "name filelist top seed plusargs random_init dut log cache")
+DIRECTIVE = re.compile(r"#\s*(dut|filelist|optimize)\s*:\s*(\S+)\s*$")
+Run = namedtuple("Run", "name filelist top seed plusargs random_init dut log cache optimize")
 
 
 def fail(message):
@@ -73,9 +73,10 @@ def run_name(names, top, seed, plusargs, random_init, filelist, default):
     return name
 
 
+# An optimize line sets the C++ optimization of every model the directory builds, wherever it stands.
 def parse_tests(root, directory, build, list_name):
     default = filelist = default_filelist(directory)
-    dut = ""
+    dut = optimize = ""
     runs, problems, names = [], [], set()
     for number, line in enumerate((directory / list_name).read_text().splitlines(), start=1):
         line = line.strip()
@@ -83,6 +84,10 @@ def parse_tests(root, directory, build, list_name):
         directive = DIRECTIVE.match(line)
         if directive and directive.group(1) == "dut":
             dut = directive.group(2)
+        elif directive and directive.group(1) == "optimize":
+            if optimize and optimize != directive.group(2):
+                problems.append((where, f"a second optimize line, {optimize} before"))
+            optimize = directive.group(2)
         elif directive:
             filelist = directory / directive.group(2)
             if not filelist.is_file():
@@ -105,8 +110,8 @@ def parse_tests(root, directory, build, list_name):
         name = run_name(names, words[0], words[1], plusargs, random_init, filelist, default)
         folder = build / directory.name
         runs.append(Run(f"{directory.name}/{name}", filelist, words[0], words[1], plusargs, random_init, dut,
-                        folder / f"{name}.log", folder / "cache" / filelist.stem))
-    return runs, problems
+                        folder / f"{name}.log", folder / "cache" / filelist.stem, ""))
+    return [run._replace(optimize=optimize) for run in runs], problems
 
 
 def select_directories(root, wanted, list_name):
@@ -142,19 +147,22 @@ def read_known(paths):
 
 
 # SIMULATOR
+# {optimize} takes the optimize line of the test list, or else the default in OPTIMIZE.
 def read_simulator(prefix):
-    names = ("RUN", "RANDOM_INIT", "ERROR_REGEX", "BUILD", "COMPILE", "RESULT")
+    names = ("RUN", "RANDOM_INIT", "ERROR_REGEX", "BUILD", "COMPILE", "RESULT", "OPTIMIZE")
     simulator = {name: os.environ.get(f"{prefix}_{name}", "").strip() for name in names}
     if not all(simulator[name] for name in names[:3]):
         fail(f"{prefix}_RUN, {prefix}_RANDOM_INIT and {prefix}_ERROR_REGEX must be set "
              "(the Makefile takes them from tools/tools.mk or its coverage section)")
+    if any("{optimize}" in simulator[name] for name in names[:6]) and not simulator["OPTIMIZE"]:
+        fail(f"{prefix}_OPTIMIZE must be set, because a command of {prefix} holds {{optimize}}")
     simulator["ERROR_REGEX"] = re.compile(simulator["ERROR_REGEX"])
     return simulator
 
 
 def command(template, run, root):
     values = {"filelist": run.filelist.relative_to(root), "top": run.top, "seed": run.seed, "dut": run.dut,
-              "cache": run.cache, "run": run.log.with_suffix("")}
+              "cache": run.cache, "run": run.log.with_suffix(""), "optimize": run.optimize}
     return [word.format(**values) for word in shlex.split(template)]
 
 
@@ -377,6 +385,7 @@ def main():
             results.append((directory.name, False, f"{arguments.list} lists no run", 0.0, tests))
         for run in runs:
             if not arguments.run or any(fnmatch.fnmatchcase(run.name, pattern) for pattern in arguments.run):
+                run = run._replace(optimize=run.optimize or simulator["OPTIMIZE"])
                 groups.setdefault(run.cache, []).append(run)
     chosen = [run.name for runs in groups.values() for run in runs]
     results += [(pattern, False, "no run of this name", 0.0, root)
