@@ -131,6 +131,38 @@ def select_directories(root, wanted, list_name):
     return chosen
 
 
+# The bytes of source behind a file list, included files counted once, stand in for the cost of its build and of
+# each of its runs.
+INCLUDE = re.compile(r'^\s*`include\s+"([^"]+)"', re.MULTILINE)
+
+
+def source_size(root, filelist):
+    sources, folders, lists = [], [], [filelist]
+    while lists:
+        path = lists.pop()
+        if not path.is_file():
+            continue
+        words = iter(shlex.split(path.read_text(errors="replace"), comments=True))
+        for word in words:
+            if word == "-f":
+                lists.append(root / next(words, ""))
+            elif word.startswith("+incdir+"):
+                folders.append(root / word[8:])
+            elif not word.startswith(("+", "-")):
+                sources.append(root / word)
+    counted, size = set(), 0
+    while sources:
+        path = sources.pop()
+        if path in counted or not path.is_file():
+            continue
+        counted.add(path)
+        text = path.read_text(errors="replace")
+        size += len(text)
+        for name in INCLUDE.findall(text):
+            sources += [folder / name for folder in [path.parent] + folders if (folder / name).is_file()][:1]
+    return size
+
+
 def read_known(paths):
     known = {}
     for path in paths:
@@ -405,16 +437,17 @@ def main():
 
     # RUN
     # With a build command every file list is built first. Without one the first run of a list compiles the
-    # image, and the other runs of the list start after it. The waiting runs of all lists take turns, the first
-    # run of every list before the second of any, so that the runs of a list built late do not queue behind
-    # every run of the lists built before it.
+    # image, and the other runs of the list start after it. The largest lists go first, because a chip-level
+    # model takes the longest to build and has the longest runs. The waiting runs of all lists take turns, the
+    # first run of every list before the second of any and the largest list first within a turn, so that the
+    # runs of a list built late do not queue behind every run of the lists built before it.
     building = bool(simulator["BUILD"])
     slots = Slots(arguments.jobs)
     waiting, finished, order = queue.PriorityQueue(), queue.Queue(), itertools.count()
 
     def work():
-        while (job := waiting.get())[2]:
-            kind, runs = job[2]
+        while (job := waiting.get())[3]:
+            kind, runs = job[3]
             try:
                 if kind == "build":
                     result = slots.run(build_image, runs, root, simulator, arguments.build_timeout, slots)
@@ -427,8 +460,9 @@ def main():
     workers = [threading.Thread(target=work, daemon=True) for _ in range(max(1, arguments.jobs))]
     for worker in workers:
         worker.start()
-    for runs in sorted(groups.values(), key=len, reverse=True):
-        waiting.put((0, next(order), ("build" if building else "head", runs)))
+    sizes = {cache: source_size(root, runs[0].filelist) for cache, runs in groups.items()}
+    for runs in sorted(groups.values(), key=lambda runs: (sizes[runs[0].cache], len(runs)), reverse=True):
+        waiting.put((0, -sizes[runs[0].cache], next(order), ("build" if building else "head", runs)))
     pending = len(groups)
     while pending:
         kind, runs, result = finished.get()
@@ -442,10 +476,10 @@ def main():
             continue
         followers = runs if kind == "build" else runs[1:] if kind == "head" else []
         for turn, run in enumerate(followers, start=1):
-            waiting.put((turn, next(order), ("run", [run])))
+            waiting.put((turn, -sizes[run.cache], next(order), ("run", [run])))
         pending += len(followers)
     for worker in workers:
-        waiting.put((math.inf, next(order), None))
+        waiting.put((math.inf, 0, next(order), None))
 
     # SUMMARY
     lists = " and ".join(known_lists)
