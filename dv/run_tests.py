@@ -286,7 +286,14 @@ class Slots:
 # A make started by the runner reads its tokens from a fifo of its own, which the runner keeps one token ahead of
 # its need from the pool. The runner counts what it moves and gives exactly that many tokens back when the make
 # ends, because a killed make loses the tokens it holds and a make that dies on a signal may return too few.
+# A token left in the fifo for half a second goes back to the pool. The make then has no job to start, typically
+# while one large file compiles, and the token would idle a core. The next offer comes after a pause, which
+# doubles from 4 to 16 seconds while the offers go unused.
 class Lender:
+    UNUSED = 0.5
+    PAUSE = 4.0
+    LONGEST_PAUSE = 16.0
+
     def __init__(self, slots):
         self.slots, self.moved = slots, bytearray()
         self.folder = tempfile.mkdtemp(prefix="lend.")
@@ -294,6 +301,8 @@ class Lender:
         os.mkfifo(fifo)
         self.fd = os.open(fifo, os.O_RDWR | os.O_NONBLOCK)
         self.makeflags = f"{slots.count} --jobserver-auth=fifo:{fifo}"
+        self.unused_since = self.next_offer = time.monotonic()
+        self.pause, self.offered = self.PAUSE, False
 
     def waiting(self):
         size = array.array("i", [0])
@@ -301,8 +310,14 @@ class Lender:
         return size[0]
 
     def feed(self):
+        now = time.monotonic()
         waiting = self.waiting()
         if waiting == 0:
+            if self.offered:
+                self.pause, self.offered = self.PAUSE, False
+            self.unused_since = now
+            if now < self.next_offer:
+                return
             try:
                 token = os.read(self.slots.fd, 1)
             except BlockingIOError:
@@ -310,7 +325,10 @@ class Lender:
             if token:
                 os.write(self.fd, token)
                 self.moved += token
-        while waiting > 1 and self.moved:
+                self.offered = True
+            return
+        keep = 0 if now - self.unused_since > self.UNUSED else 1
+        while waiting > keep and self.moved:
             try:
                 token = os.read(self.fd, 1)
             except BlockingIOError:
@@ -318,6 +336,10 @@ class Lender:
             os.write(self.slots.fd, self.moved[-1:])
             del self.moved[-1:]
             waiting -= 1
+        if waiting == 0:
+            self.offered = False
+            self.next_offer = now + self.pause
+            self.pause = min(2 * self.pause, self.LONGEST_PAUSE)
 
     def close(self):
         while True:
