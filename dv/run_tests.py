@@ -22,8 +22,8 @@ import time
 from collections import namedtuple
 from pathlib import Path
 
-DIRECTIVE = re.compile(r"#\s*(dut|filelist)\s*:\s*(\S+)\s*$")
-Run = namedtuple("Run", "name filelist top seed plusargs random_init dut log cache")
+DIRECTIVE = re.compile(r"#\s*(dut|filelist|optimize)\s*:\s*(\S+)\s*$")
+Run = namedtuple("Run", "name filelist top seed plusargs random_init dut log cache optimize")
 
 
 def fail(message):
@@ -73,9 +73,10 @@ def run_name(names, top, seed, plusargs, random_init, filelist, default):
     return name
 
 
+# An optimize line sets the C++ optimization of every model the directory builds, wherever it stands.
 def parse_tests(root, directory, build, list_name):
     default = filelist = default_filelist(directory)
-    dut = ""
+    dut = optimize = ""
     runs, problems, names = [], [], set()
     for number, line in enumerate((directory / list_name).read_text().splitlines(), start=1):
         line = line.strip()
@@ -83,6 +84,10 @@ def parse_tests(root, directory, build, list_name):
         directive = DIRECTIVE.match(line)
         if directive and directive.group(1) == "dut":
             dut = directive.group(2)
+        elif directive and directive.group(1) == "optimize":
+            if optimize and optimize != directive.group(2):
+                problems.append((where, f"a second optimize line, {optimize} before"))
+            optimize = directive.group(2)
         elif directive:
             filelist = directory / directive.group(2)
             if not filelist.is_file():
@@ -105,8 +110,8 @@ def parse_tests(root, directory, build, list_name):
         name = run_name(names, words[0], words[1], plusargs, random_init, filelist, default)
         folder = build / directory.name
         runs.append(Run(f"{directory.name}/{name}", filelist, words[0], words[1], plusargs, random_init, dut,
-                        folder / f"{name}.log", folder / "cache" / filelist.stem))
-    return runs, problems
+                        folder / f"{name}.log", folder / "cache" / filelist.stem, ""))
+    return [run._replace(optimize=optimize) for run in runs], problems
 
 
 def select_directories(root, wanted, list_name):
@@ -126,6 +131,38 @@ def select_directories(root, wanted, list_name):
     return chosen
 
 
+# The bytes of source behind a file list, included files counted once, stand in for the cost of its build and of
+# each of its runs.
+INCLUDE = re.compile(r'^\s*`include\s+"([^"]+)"', re.MULTILINE)
+
+
+def source_size(root, filelist):
+    sources, folders, lists = [], [], [filelist]
+    while lists:
+        path = lists.pop()
+        if not path.is_file():
+            continue
+        words = iter(shlex.split(path.read_text(errors="replace"), comments=True))
+        for word in words:
+            if word == "-f":
+                lists.append(root / next(words, ""))
+            elif word.startswith("+incdir+"):
+                folders.append(root / word[8:])
+            elif not word.startswith(("+", "-")):
+                sources.append(root / word)
+    counted, size = set(), 0
+    while sources:
+        path = sources.pop()
+        if path in counted or not path.is_file():
+            continue
+        counted.add(path)
+        text = path.read_text(errors="replace")
+        size += len(text)
+        for name in INCLUDE.findall(text):
+            sources += [folder / name for folder in [path.parent] + folders if (folder / name).is_file()][:1]
+    return size
+
+
 def read_known(paths):
     known = {}
     for path in paths:
@@ -142,19 +179,22 @@ def read_known(paths):
 
 
 # SIMULATOR
+# {optimize} takes the optimize line of the test list, or else the default in OPTIMIZE.
 def read_simulator(prefix):
-    names = ("RUN", "RANDOM_INIT", "ERROR_REGEX", "BUILD", "COMPILE", "RESULT")
+    names = ("RUN", "RANDOM_INIT", "ERROR_REGEX", "BUILD", "COMPILE", "RESULT", "OPTIMIZE")
     simulator = {name: os.environ.get(f"{prefix}_{name}", "").strip() for name in names}
     if not all(simulator[name] for name in names[:3]):
         fail(f"{prefix}_RUN, {prefix}_RANDOM_INIT and {prefix}_ERROR_REGEX must be set "
              "(the Makefile takes them from tools/tools.mk or its coverage section)")
+    if any("{optimize}" in simulator[name] for name in names[:6]) and not simulator["OPTIMIZE"]:
+        fail(f"{prefix}_OPTIMIZE must be set, because a command of {prefix} holds {{optimize}}")
     simulator["ERROR_REGEX"] = re.compile(simulator["ERROR_REGEX"])
     return simulator
 
 
 def command(template, run, root):
     values = {"filelist": run.filelist.relative_to(root), "top": run.top, "seed": run.seed, "dut": run.dut,
-              "cache": run.cache, "run": run.log.with_suffix("")}
+              "cache": run.cache, "run": run.log.with_suffix(""), "optimize": run.optimize}
     return [word.format(**values) for word in shlex.split(template)]
 
 
@@ -246,7 +286,14 @@ class Slots:
 # A make started by the runner reads its tokens from a fifo of its own, which the runner keeps one token ahead of
 # its need from the pool. The runner counts what it moves and gives exactly that many tokens back when the make
 # ends, because a killed make loses the tokens it holds and a make that dies on a signal may return too few.
+# A token left in the fifo for half a second goes back to the pool. The make then has no job to start, typically
+# while one large file compiles, and the token would idle a core. The next offer comes after a pause, which
+# doubles from 4 to 16 seconds while the offers go unused.
 class Lender:
+    UNUSED = 0.5
+    PAUSE = 4.0
+    LONGEST_PAUSE = 16.0
+
     def __init__(self, slots):
         self.slots, self.moved = slots, bytearray()
         self.folder = tempfile.mkdtemp(prefix="lend.")
@@ -254,6 +301,8 @@ class Lender:
         os.mkfifo(fifo)
         self.fd = os.open(fifo, os.O_RDWR | os.O_NONBLOCK)
         self.makeflags = f"{slots.count} --jobserver-auth=fifo:{fifo}"
+        self.unused_since = self.next_offer = time.monotonic()
+        self.pause, self.offered = self.PAUSE, False
 
     def waiting(self):
         size = array.array("i", [0])
@@ -261,8 +310,14 @@ class Lender:
         return size[0]
 
     def feed(self):
+        now = time.monotonic()
         waiting = self.waiting()
         if waiting == 0:
+            if self.offered:
+                self.pause, self.offered = self.PAUSE, False
+            self.unused_since = now
+            if now < self.next_offer:
+                return
             try:
                 token = os.read(self.slots.fd, 1)
             except BlockingIOError:
@@ -270,7 +325,10 @@ class Lender:
             if token:
                 os.write(self.fd, token)
                 self.moved += token
-        while waiting > 1 and self.moved:
+                self.offered = True
+            return
+        keep = 0 if now - self.unused_since > self.UNUSED else 1
+        while waiting > keep and self.moved:
             try:
                 token = os.read(self.fd, 1)
             except BlockingIOError:
@@ -278,6 +336,10 @@ class Lender:
             os.write(self.slots.fd, self.moved[-1:])
             del self.moved[-1:]
             waiting -= 1
+        if waiting == 0:
+            self.offered = False
+            self.next_offer = now + self.pause
+            self.pause = min(2 * self.pause, self.LONGEST_PAUSE)
 
     def close(self):
         while True:
@@ -377,6 +439,7 @@ def main():
             results.append((directory.name, False, f"{arguments.list} lists no run", 0.0, tests))
         for run in runs:
             if not arguments.run or any(fnmatch.fnmatchcase(run.name, pattern) for pattern in arguments.run):
+                run = run._replace(optimize=run.optimize or simulator["OPTIMIZE"])
                 groups.setdefault(run.cache, []).append(run)
     chosen = [run.name for runs in groups.values() for run in runs]
     results += [(pattern, False, "no run of this name", 0.0, root)
@@ -396,16 +459,17 @@ def main():
 
     # RUN
     # With a build command every file list is built first. Without one the first run of a list compiles the
-    # image, and the other runs of the list start after it. The waiting runs of all lists take turns, the first
-    # run of every list before the second of any, so that the runs of a list built late do not queue behind
-    # every run of the lists built before it.
+    # image, and the other runs of the list start after it. The largest lists go first, because a chip-level
+    # model takes the longest to build and has the longest runs. The waiting runs of all lists take turns, the
+    # first run of every list before the second of any and the largest list first within a turn, so that the
+    # runs of a list built late do not queue behind every run of the lists built before it.
     building = bool(simulator["BUILD"])
     slots = Slots(arguments.jobs)
     waiting, finished, order = queue.PriorityQueue(), queue.Queue(), itertools.count()
 
     def work():
-        while (job := waiting.get())[2]:
-            kind, runs = job[2]
+        while (job := waiting.get())[3]:
+            kind, runs = job[3]
             try:
                 if kind == "build":
                     result = slots.run(build_image, runs, root, simulator, arguments.build_timeout, slots)
@@ -418,8 +482,9 @@ def main():
     workers = [threading.Thread(target=work, daemon=True) for _ in range(max(1, arguments.jobs))]
     for worker in workers:
         worker.start()
-    for runs in sorted(groups.values(), key=len, reverse=True):
-        waiting.put((0, next(order), ("build" if building else "head", runs)))
+    sizes = {cache: source_size(root, runs[0].filelist) for cache, runs in groups.items()}
+    for runs in sorted(groups.values(), key=lambda runs: (sizes[runs[0].cache], len(runs)), reverse=True):
+        waiting.put((0, -sizes[runs[0].cache], next(order), ("build" if building else "head", runs)))
     pending = len(groups)
     while pending:
         kind, runs, result = finished.get()
@@ -433,10 +498,10 @@ def main():
             continue
         followers = runs if kind == "build" else runs[1:] if kind == "head" else []
         for turn, run in enumerate(followers, start=1):
-            waiting.put((turn, next(order), ("run", [run])))
+            waiting.put((turn, -sizes[run.cache], next(order), ("run", [run])))
         pending += len(followers)
     for worker in workers:
-        waiting.put((math.inf, next(order), None))
+        waiting.put((math.inf, 0, next(order), None))
 
     # SUMMARY
     lists = " and ".join(known_lists)
