@@ -876,12 +876,12 @@ Cover points hit                           133 of 133, the rarest         every 
                                            injection cases once
 =========================================  =============================  ================  ==================
 
-Each of the 18 models is translated by one Verilator job and its C++ files are then compiled side by side with the free slots of the pool. A chip-level model takes about 1.5 CPU minutes to translate and about 10 to compile at ``-O1``. The unit models of the register file, best choice and super trigger cell compile their testbench and unit into one large function and take 5 to 9 minutes whatever the jobs. A top-level run takes 20 to 60 CPU seconds in Verilator, and a register test 2 to 4 minutes against about 26 seconds in the simulator. `CI run time`_ gives the time of the whole target.
+Each of the 18 models is translated by one Verilator job and its C++ files are then compiled side by side with the free slots of the pool. A chip-level model takes about 1.5 CPU minutes to translate and about 10 to compile at ``-O1``. The unit models of the register file, best choice and super trigger cell compile their testbench and unit into one large function, which took 5 to 9 minutes at ``-O1`` whatever the jobs. An optimize line in their ``tests.txt`` compiles them at ``-O0``, which takes 33 to 147 seconds each with the same coverage data and runs that stay short. A top-level run takes 20 to 60 CPU seconds in Verilator, and a register test 2 to 4 minutes against about 26 seconds in the simulator. `CI run time`_ gives the time of the whole target.
 
 CI run time
 -----------
 
-``.ci/run`` starts the six checks of CI in one ``make -k -j N --output-sync=target``, with ``N`` the number of cores, or fewer where the memory gives less than 2.5 GiB a job (the largest single process of a run held 2.4 GiB), and they share its ``N`` job slots. ``dv/run_tests.py`` and ``dv/mutants/run.py`` take a token from the job server of make for every simulation, build or proof they start beyond their first, SymbiYosys takes its processes from the same job server, and the C++ compile of each Verilator model and each eqy proof borrow their jobs from the runner's slots through a fifo of the runner's own, which counts every token it lends and takes them all back when the compile or proof ends, also after a time-out. Run by hand without ``-j``, a runner serves ``JOBS`` slots itself. The waiting runs of all file lists take turns, so the register tests, whose model is built late, do not wait behind every top-level run. Each check prints its wall time when it ends, counted from the start of make, and ``.ci/run`` then prints the total wall time, the peak of ``MemTotal`` less ``MemAvailable`` sampled every 2 seconds, and the CPU seconds of the whole run from ``/usr/bin/time -v``.
+``.ci/run`` starts the six checks of CI in one ``make -k -j N --output-sync=target``, with ``N`` the number of cores, or fewer where the memory gives less than 2.5 GiB a job (the largest single process of a run held 2.4 GiB), and they share its ``N`` job slots. ``dv/run_tests.py`` and ``dv/mutants/run.py`` take a token from the job server of make for every simulation, build or proof they start beyond their first, SymbiYosys takes its processes from the same job server, and the C++ compile of each Verilator model and each eqy proof borrow their jobs from the runner's slots through a fifo of the runner's own, which counts every token it lends and takes them all back when the compile or proof ends, also after a time-out. Run by hand without ``-j``, a runner serves ``JOBS`` slots itself. The waiting runs of all file lists take turns, so the register tests, whose model is built late, do not wait behind every top-level run. The runner builds and starts the file lists with the most source first, so the chip-level models lead, and a slot lent to a compiling make goes back to the pool when the make leaves it unused for half a second, so no core idles next to a long single-file compile. Each check prints its wall time when it ends, counted from the start of make, and ``.ci/run`` then prints the total wall time, the peak of ``MemTotal`` less ``MemAvailable`` sampled every 2 seconds, and the CPU seconds of the whole run from ``/usr/bin/time -v``.
 
 Before the change, the checks ran one after another, each with 8 jobs of its own. We timed them that way on a clean clone of the release with an empty ``HOME``, on a machine that other work loaded to 20 to 60 processes, so the wall times are long and the CPU seconds are the figures to compare.
 
@@ -903,7 +903,7 @@ formal     stopped    933 s        the bounded tasks 2 to 5 minutes each side by
 
 The run was stopped in the proof of M21, which alone took 32 minutes with 2 jobs in another run on the loaded machine. It splits into 1,834 eqy partitions of one yosys process each, two of which take about 28 CPU seconds and 600 MB.
 
-Five things changed. The checks share one pool, so a core that one check leaves free goes to another. The runs of all file lists take turns. ``safety``, which runs to its limit of 600 seconds without closing, left ``make formal`` for ``make formal-pdr``. Verilator joins the C++ of a one-job translation into one file, on which a single compiler spent most of the 10 to 17 minutes of each chip-level build in the run above, so the translation now keeps the files apart (``--output-groups 0``) and the compile takes the free slots of the pool. The equivalence proofs of the mutation rows run side by side. Every test, coverage run, mutation row and proof task of CI other than ``safety`` is still run. The runs of ``make test`` build their images in about a second each, and the 18 tests that ``make mutants`` runs on the unmutated RTL repeat runs of ``make test`` for about 18 seconds, so neither was changed. The compile of the Verilator models stays at ``-O1``. At ``-O0`` a top-level run took about 8 times as long, and at ``-O2`` it was no faster while the compile took 1.65 times the CPU.
+Five things changed. The checks share one pool, so a core that one check leaves free goes to another. The runs of all file lists take turns. ``safety``, which runs to its limit of 600 seconds without closing, left ``make formal`` for ``make formal-pdr``. Verilator joins the C++ of a one-job translation into one file, on which a single compiler spent most of the 10 to 17 minutes of each chip-level build in the run above, so the translation now keeps the files apart (``--output-groups 0``) and the compile takes the free slots of the pool. The equivalence proofs of the mutation rows run side by side. Every test, coverage run, mutation row and proof task of CI other than ``safety`` is still run. The runs of ``make test`` build their images in about a second each, and the 18 tests that ``make mutants`` runs on the unmutated RTL repeat runs of ``make test`` for about 18 seconds, so neither was changed. The compile of the chip-level Verilator models stays at ``-O1``. At ``-O0`` a top-level run took about 8 times as long, and at ``-O2`` it was no faster while the compile took 1.65 times the CPU.
 
 =======================================  ==========  ===========  ===========  ======================================
 Run of ``.ci/run``                       Wall        CPU          Peak memory  Conditions
