@@ -591,7 +591,7 @@ Autoencoder               16 latent values of ``W`` bits          ``ceil(16 W / 
 
 A set bit of ``AeSelect`` puts its module in the autoencoder mode, and ``Mode`` then does not matter for it. ``AeSelect``, ``AeWidth``, ``AeShift1`` and ``AeShift2`` travel with the crossing like ``Mode``. A ``W`` of 0 is taken as 1 and one above 8 as 8, and either sets ``ConfigError`` bit 6.
 
-A ``Mode`` value whose mode is not built selects threshold mode for that module and sets ``ConfigError`` bit 2. So does a set ``AeSelect`` bit in the minimal build. The ``Build`` register tells which modes are built.
+A ``Mode`` value whose mode is not built selects threshold mode for that module and sets ``ConfigError`` bit 2. So does a set ``AeSelect`` bit in the minimal build, which holds ``AeSelect``, ``AeWidth``, ``AeShift1`` and ``AeShift2`` like the default build and sets ``ConfigError`` bit 6 by the same rule. The ``Build`` register tells which modes are built.
 
 Best choice
 ~~~~~~~~~~~
