@@ -53,11 +53,19 @@ class gdk_tb_ae;
 
   static function void activation(int sum[Outputs], int unsigned shift1,
                                   output int activated[Outputs]);
+    bit below = 1'b0;
+    bit above = 1'b0;
     foreach (sum[o]) begin
       int value;
       value = (sum[o] < 0) ? 0 : sum[o] >>> shift1;
       activated[o] = (value > 255) ? 255 : value;
+      below |= sum[o] < 0;
+      above |= value > 255;
     end
+
+    // Clamp hits, once a packet
+    if (below) gdk_tb_cover::hit("ae_activation_clamp_zero");
+    if (above) gdk_tb_cover::hit("ae_activation_clamp_top");
   endfunction
 
   // DENSE LAYER
@@ -73,10 +81,22 @@ class gdk_tb_ae;
   static function void latents(int sum[Latents], int unsigned shift2, int unsigned width,
                                output bit [7:0] latent[Latents]);
     int top = (1 << width) - 1;
+    bit below = 1'b0;
+    bit above = 1'b0;
     foreach (sum[n]) begin
       int value;
       value = sum[n] >>> shift2;
       latent[n] = 8'((value < 0) ? 0 : (value > top) ? top : value);
+      below |= value < 0;
+      above |= value > top;
+    end
+
+    // Clamp hits, once a packet
+    if (below) gdk_tb_cover::hit("ae_latent_clamp_zero");
+    if (above) begin
+      gdk_tb_cover::hit("ae_latent_clamp_top");
+      if (width == 1) gdk_tb_cover::hit("ae_latent_clamp_top_w1");
+      if (width == 8) gdk_tb_cover::hit("ae_latent_clamp_top_w8");
     end
   endfunction
 
