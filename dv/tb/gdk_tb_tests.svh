@@ -827,6 +827,10 @@ class gdk_tb_tests;
         gdk_tb_ae_tests ae_tests = new(this);
         ae_tests.run(name);
       end
+      "ae_writes": begin
+        gdk_tb_ae_writes_tests writes_tests = new(this);
+        writes_tests.run(name);
+      end
       "flag_reset": begin
         gdk_tb_flag_tests flag_tests = new(this);
         flag_tests.run(name);
