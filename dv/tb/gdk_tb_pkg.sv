@@ -20,11 +20,13 @@ package gdk_tb_pkg;
   typedef class gdk_tb_ecc_tests;
   typedef class gdk_tb_flag_tests;
   typedef class gdk_tb_ae_tests;
+  typedef class gdk_tb_ae_traffic_tests;
   `include "gdk_tb_tests.svh"
   `include "gdk_tb_tests_modes.svh"
   `include "gdk_tb_tests_release.svh"
   `include "gdk_tb_tests_ecc.svh"
   `include "gdk_tb_tests_flag.svh"
   `include "gdk_tb_tests_ae.svh"
+  `include "gdk_tb_tests_ae_traffic.svh"
 
 endpackage

@@ -827,6 +827,10 @@ class gdk_tb_tests;
         gdk_tb_ae_tests ae_tests = new(this);
         ae_tests.run(name);
       end
+      "ae_upsets", "ae_resets", "ae_isolation": begin
+        gdk_tb_ae_traffic_tests traffic_tests = new(this);
+        traffic_tests.run(name);
+      end
       "flag_reset": begin
         gdk_tb_flag_tests flag_tests = new(this);
         flag_tests.run(name);

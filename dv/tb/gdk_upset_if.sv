@@ -4,5 +4,6 @@ interface gdk_upset_if;
   int unsigned bit_index;
   int unsigned copy_index;  // bank of a buffer entry
   int unsigned entry_row;
+  int unsigned register_index;  // weight or bias of the autoencoder set
   int unsigned done = 0;
 endinterface

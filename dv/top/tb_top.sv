@@ -127,6 +127,65 @@ module tb_top;
     end
   end
 
+  // Targets 5 to 8 flip one bit of a convolution weight, a convolution bias, a dense weight or a
+  // dense bias in one copy of the autoencoder weight set. Each copy is one vector, forced whole
+  // between two clock edges like a buffer bank. The field must hold the voted value before the
+  // flip, so an upset that misses its register stops the run instead of passing unseen.
+`ifndef GDK_BUILD_MINIMAL
+  for (genvar copy = 0; copy < 3; copy++) begin : g_flip_weights
+    logic [$bits(gdk_ae_weights_t)-1:0] flipped;
+    int unsigned offset;
+    logic [AeBiasW-1:0] held;
+
+    always @(posedge upset_if.request) begin
+      if (upset_if.target inside {[5 : 8]} && upset_if.copy_index == copy) begin
+        @(negedge clk);
+        offset  = weight_offset(upset_if.target, upset_if.register_index);
+        flipped = dut.u_regfile.g_ae.u_ae.g_copy[copy].u_copy.stored;
+        held    = AeBiasW'(flipped >> offset) & weight_mask(upset_if.target);
+        if (held != voted_weight(dut.u_regfile.ae_weights, upset_if.target, upset_if.register_index))
+          $fatal(1, "weight copy %0d holds %04h at bit %0d, the voted target %0d index %0d is %04h",
+                 copy, held, offset, upset_if.target, upset_if.register_index,
+                 voted_weight(dut.u_regfile.ae_weights, upset_if.target, upset_if.register_index));
+        flipped[offset+upset_if.bit_index] = ~flipped[offset+upset_if.bit_index];
+        force dut.u_regfile.g_ae.u_ae.g_copy[copy].u_copy.stored = flipped;
+        #1 release dut.u_regfile.g_ae.u_ae.g_copy[copy].u_copy.stored;
+        upset_if.done = upset_if.done + 1;
+      end
+    end
+  end
+`endif
+
+  // A copy holds the convolution weights from bit 0, then the dense weights, the convolution
+  // biases and the dense biases, each group in register order. The voted set is ordered otherwise.
+  localparam int unsigned ConvWeightBits = AeFilters * AeChannels * AeKernel * AeKernel * AeWeightW;
+  localparam int unsigned DenseWeightBits = AeLatents * AeConvOutputs * AeWeightW;
+  localparam int unsigned ConvBiasBits = AeFilters * AeBiasW;
+
+  function automatic int unsigned weight_offset(int unsigned target, int unsigned index);
+    case (target)
+      5: return AeWeightW * index;
+      6: return ConvWeightBits + DenseWeightBits + AeBiasW * index;
+      7: return ConvWeightBits + AeWeightW * index;
+      default: return ConvWeightBits + DenseWeightBits + ConvBiasBits + AeBiasW * index;
+    endcase
+  endfunction
+
+  function automatic logic [AeBiasW-1:0] weight_mask(int unsigned target);
+    return (target == 6 || target == 8) ? '1 : AeBiasW'((1 << AeWeightW) - 1);
+  endfunction
+
+  // Register index as in the register map, w = 27f + 9k + 3i + j and w = 32n + o
+  function automatic logic [AeBiasW-1:0] voted_weight(gdk_ae_weights_t weights, int unsigned target,
+                                                      int unsigned index);
+    case (target)
+      5: return AeBiasW'(weights.conv_weight[index/27][index%27/9][index%9/3][index%3]);
+      6: return weights.conv_bias[index];
+      7: return AeBiasW'(weights.dense_weight[index/32][index%32]);
+      default: return weights.dense_bias[index];
+    endcase
+  endfunction
+
   task upset_gain(int unsigned copy_index, int unsigned bit_index);
     case (copy_index)
       0: begin
