@@ -12,6 +12,7 @@ class gdk_tb_ae_traffic_tests;
   gdk_tb_env env;
   gdk_tb_ae_tests ae;
   int unsigned probe[4];  // nonzero weight or bias of each kind, by register index
+  int unsigned candidates[4][$];  // every nonzero one, the probe first
 
   function new(gdk_tb_tests tests);
     this.tests = tests;
@@ -65,14 +66,6 @@ class gdk_tb_ae_traffic_tests;
     return weights;
   endfunction
 
-  // Weights flip their sign bit. A bias is pushed far positive, so the activations or latents
-  // behind it go to full scale.
-  function int unsigned upset_bit(gdk_tb_ae_weights_t weights, int unsigned kind,
-                                  int unsigned index);
-    if (bytes_of(kind) == 1) return 5;
-    return (value_of(weights, kind, index) < 0) ? 15 : 14;
-  endfunction
-
   // SETTINGS
   // Sparse random set at W = 4. One nonzero weight or bias of each kind is chosen as the probe,
   // and a bias that came out zero is given a value.
@@ -89,14 +82,17 @@ class gdk_tb_ae_traffic_tests;
         for (int unsigned w = 0; w < 216; w++)
           if (gdk_tb_ae::conv_weight(settings.ae_weights, w) != 0) found.push_back(w / 27);
         settings.ae_weights.conv_bias[found[0]] = 57;
+        found = '{found[0]};
       end
       if (found.size() == 0 && kind == DenseBias) begin
         for (int unsigned w = 0; w < 512; w++)
           if (gdk_tb_ae::dense_weight(settings.ae_weights, w) != 0) found.push_back(w / 32);
         settings.ae_weights.dense_bias[found[0]] = 300;
+        found = '{found[0]};
       end
       found.shuffle();
       probe[kind] = found[0];
+      candidates[kind] = found;
     end
     settings.ae_width = 4;
     settings.ae_select = modules;
@@ -156,7 +152,7 @@ class gdk_tb_ae_traffic_tests;
 
   // Crossings aligned from the given row on whose packets the flipped set would change
   function int unsigned changed_crossings(int unsigned from_row, int unsigned kind,
-                                          int unsigned bit_index);
+                                          int unsigned index, int unsigned bit_index);
     int unsigned changed = 0;
     foreach (env.scoreboard.aligned[row]) begin
       gdk_tb_crossing view = env.scoreboard.aligned[row];
@@ -167,12 +163,34 @@ class gdk_tb_ae_traffic_tests;
         bit [7:0] wrong[16];
         if (!gdk_tb_model::autoencoder_used(view, m)) continue;
         latents_of(view, m, view.ae_weights, kept);
-        latents_of(view, m, flipped(view.ae_weights, kind, probe[kind], bit_index), wrong);
+        latents_of(view, m, flipped(view.ae_weights, kind, index, bit_index), wrong);
         if (kept != wrong) differs = 1'b1;
       end
       if (differs) changed++;
     end
     return changed;
+  endfunction
+
+  // The probe and bit whose flip would have changed the most packets of the last crossings, so
+  // a wrong vote could not pass unseen. High bits come first, since they change values most.
+  function int unsigned choose_upset(int unsigned kind);
+    int unsigned from_row = (env.stimulus.crossing > 60) ? env.stimulus.crossing - 60 : 0;
+    int unsigned best = 0;
+    int unsigned chosen_bit = 0;
+    foreach (candidates[kind][i]) begin
+      for (int b = int'(bytes_of(kind)) * 8 - 1; b >= 0; b--) begin
+        int unsigned changed;
+        if (bytes_of(kind) == 1 && b > 5) continue;
+        changed = changed_crossings(from_row, kind, candidates[kind][i], b);
+        if (changed > best) begin
+          best = changed;
+          probe[kind] = candidates[kind][i];
+          chosen_bit = b;
+        end
+      end
+      if (best >= 20) break;
+    end
+    return chosen_bit;
   endfunction
 
   // UPSETS UNDER TRAFFIC
@@ -189,7 +207,7 @@ class gdk_tb_ae_traffic_tests;
     env.registers.read(gdk_pkg::RegUpsets, 2, count);
 
     for (int kind = 0; kind < 4; kind++) begin
-      int unsigned bit_index = upset_bit(env.chip.ae_weights, kind, probe[kind]);
+      int unsigned bit_index = choose_upset(kind);
       int unsigned from_row = env.stimulus.crossing + 4;
       int unsigned changed;
       bit counted;
@@ -208,7 +226,7 @@ class gdk_tb_ae_traffic_tests;
       count = value;
 
       // The flipped set must change packets, or the check above proves nothing.
-      changed = changed_crossings(from_row, kind, bit_index);
+      changed = changed_crossings(from_row, kind, probe[kind], bit_index);
       env.check(changed > 0, $sformatf(
                 "an outvoted %s %0d bit %0d would change no packet of the crossings checked",
                 kind_name[kind], probe[kind], bit_index));
