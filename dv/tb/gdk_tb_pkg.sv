@@ -22,6 +22,7 @@ package gdk_tb_pkg;
   typedef class gdk_tb_ae_tests;
   typedef class gdk_tb_ae_extreme_tests;
   typedef class gdk_tb_ae_writes_tests;
+  typedef class gdk_tb_ae_traffic_tests;
   `include "gdk_tb_tests.svh"
   `include "gdk_tb_tests_modes.svh"
   `include "gdk_tb_tests_release.svh"
@@ -30,5 +31,6 @@ package gdk_tb_pkg;
   `include "gdk_tb_tests_ae.svh"
   `include "gdk_tb_tests_ae_extremes.svh"
   `include "gdk_tb_tests_ae_writes.svh"
+  `include "gdk_tb_tests_ae_traffic.svh"
 
 endpackage

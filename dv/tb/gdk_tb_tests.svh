@@ -835,6 +835,10 @@ class gdk_tb_tests;
         gdk_tb_ae_writes_tests writes_tests = new(this);
         writes_tests.run(name);
       end
+      "ae_upsets", "ae_resets", "ae_isolation": begin
+        gdk_tb_ae_traffic_tests traffic_tests = new(this);
+        traffic_tests.run(name);
+      end
       "flag_reset": begin
         gdk_tb_flag_tests flag_tests = new(this);
         flag_tests.run(name);
