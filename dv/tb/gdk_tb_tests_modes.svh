@@ -72,10 +72,16 @@ class gdk_tb_mode_tests;
 
   // EVERY MODE ON EVERY MODULE
   // Each module steps through all four modes, and the first round has three different
-  // non-threshold modes in one crossing.
+  // non-threshold modes in one crossing. In the first half of each of the first three rounds, one
+  // module is also in the autoencoder mode, so each module takes the mode once and sits next to
+  // every other mode. The weight set is sparse and written at bring-up, because every I2C byte
+  // costs crossings.
   task each_module();
     bit [1:0] order[4] = '{2'd1, 2'd2, 2'd3, 2'd0};
     gdk_tb_config settings = with_modes(tests.standard(), 1, 2, 3, 6, 3);
+    gdk_tb_ae_tests autoencoder = new(tests);
+    autoencoder.random_weights(settings, 2, 4);
+    settings.ae_width = 4'($urandom_range(8, 1));
     if (tests.plusarg("DEAD", 0)) dead_lane(settings);
     start(settings);
     check_build();
@@ -85,13 +91,26 @@ class gdk_tb_mode_tests;
       if (round > 0) begin
         change(order[round], order[(round+1)%4], order[(round+2)%4], 5'(4 + 3 * round), 3);
       end
-      env.crossings(tests.length / 4);
+      if (round < 3) begin
+        autoencoder.select(3'(1 << ((round + 1) % 3)));
+        env.crossings(tests.length / 8);
+        autoencoder.select(0);
+        env.crossings(tests.length / 8);
+      end else begin
+        env.crossings(tests.length / 4);
+      end
     end
     for (int m = 0; m < 3; m++) begin
       foreach (gdk_tb_model::mode_name[mode]) begin
         string name = $sformatf("mode_%s_module_%0d", gdk_tb_model::mode_name[mode], m);
         env.check(cover_hits(name) > 0, $sformatf("no packet expected for %s", name));
       end
+    end
+    autoencoder.check_mode_seen(3'b111);
+    foreach (gdk_tb_model::mode_name[mode]) begin
+      string name = $sformatf("ae_next_to_%s", gdk_tb_model::mode_name[mode]);
+      env.check(cover_hits(name) > 0, $sformatf(
+                "no autoencoder packet next to %s", gdk_tb_model::mode_name[mode]));
     end
     check_dead_lane(settings);
   endtask
