@@ -162,12 +162,12 @@ The plan of the autoencoder mode was reviewed on its own before design work, wit
      - Cycles ``a + 5`` and ``a + 7`` held a resolving add, an activation, a shift, a saturation and a multiply with its tree, and no cycle can be added within the latency bound.
      - serious
      - The convolution sum is resolved in ``a + 4`` and ``a + 7`` keeps only the latent step. One engine was synthesized at the slow corner before the rest of the mode, with all 32 dense inputs in ``a + 6`` as the fallback.
-     - ``make synth-unit UNIT=gdk_ae`` (slack per engine cycle in the test plan), ``target_latency_ae``. The layout of the engine has not been run.
+     - ``make synth-unit UNIT=gdk_ae`` (slack per engine cycle in the test plan), ``target_latency_ae``, ``make pnr-ae`` (the engine laid out whole at both corners), ``make synth`` (the three engines in the default build).
    * - DR-22
      - A weight commit at a crossing boundary lands between ``a + 3`` and ``a + 4``, so one crossing multiplies cell 16 by the old weight and cell 24 by the new one.
      - serious
      - A weight or bias commit waits in a write slot and becomes visible as a second cycle begins, with one apply rule per layer. ``W`` and both shifts travel in the crossing token.
-     - ``gdk_regfile/ae`` (the cycle in which the slot takes a commit in either phase), ``gdk_ae/weights`` (weights changed at second cycles with crossings in flight), ``top/ae_switch`` (a convolution and a dense weight rewritten under traffic, checked by the model with the per-layer rule). Writes of every setting in both cycles of a crossing under traffic are not yet tested.
+     - ``gdk_regfile/ae`` (the cycle in which the slot takes a commit in either phase), ``gdk_ae/weights`` (weights changed at second cycles with crossings in flight), ``top/ae_switch`` (a convolution and a dense weight rewritten under traffic, checked by the model with the per-layer rule), ``top/ae_writes`` (every weight kind and setting committed once in each cycle of a crossing under traffic, the first crossing that takes each value checked).
    * - DR-23
      - ``Mode`` has two bits per module and all four values are used, so a fifth mode cannot be selected there.
      - minor
@@ -182,7 +182,7 @@ The plan of the autoencoder mode was reviewed on its own before design work, wit
      - The convolution needs about 360 multipliers per module, not 320, and an idle engine kept toggling between two products.
      - minor
      - The counts are corrected. The codes are gated to zero and the activations load zeros outside the mode.
-     - ``make synth-unit UNIT=gdk_ae`` reports the area. Power is not measured.
+     - ``make synth-unit UNIT=gdk_ae`` and ``make pnr-ae`` report the area. Power is not measured.
 
 Review of the buffer ECC
 ------------------------

@@ -413,7 +413,7 @@ Resets
 
 ``rst_n`` resets every flop of the block, the register file included. Its release is synchronized, and the block leaves reset two cycles after ``rst_n`` rises. The block has one clock domain and ``rst_n`` is its only hardware reset, so no part of the block is ever in reset alone. While the block is in reset no port accepts a transfer. The I2C target acknowledges nothing and leaves SDA released, fast-command words and lane words are ignored, and ``out_strobe`` is low. A START on I2C or a strobe in the first cycle after reset is handled normally.
 
-The three soft resets each touch one part of the block. Apart from applying the reference latency and the staged settings, none of them changes a register, a counter or a status bit.
+The three soft resets each touch one part of the block. Apart from applying the reference latency and the staged settings, none of them changes a register, a counter or a status bit. The crossing phase runs on through a soft reset, so a weight or bias commit held for the autoencoder is written at its usual cycle whatever reset acts meanwhile.
 
 =============  ================================================  ==============================================
 Reset          Clears                                            Keeps running

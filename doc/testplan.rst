@@ -204,7 +204,9 @@ Test                   What it covers                                           
                        the minimal build a mode that is not built), register and status word
 ``mode_each``          Each module steps through all four modes under Poisson traffic, starting    Modes, per module
                        with best choice, super trigger cell and repeater on modules 0, 1 and 2,
-                       and with ``+DEAD=1`` a lane of module 0 out of delay range
+                       and with ``+DEAD=1`` a lane of module 0 out of delay range. In the first
+                       half of each of the first three rounds one module is also in the
+                       autoencoder mode with a sparse random weight set and a random ``W``
 ``mode_mixed``         Best choice on modules 0 and 2 with threshold on module 1 in one crossing,  Modes, per module
                        then the other mixes, with a partial mask
 ``mode_best_choice``   ``N`` from ``+N`` (1, 7, 16, and 0 and 20 flagged in ``ConfigError``),      Best choice, ``N`` clamp
@@ -300,6 +302,30 @@ Test                   What it covers                                           
                        runs the same steps as a cross-check
 ``ae_example``         The worked example of the specification on module 0, checked by the model   Worked example
                        and against the word 0 that the specification gives
+``ae_writes``          Every setting of the mode written under traffic, one commit in the first    Apply and commit rules of the
+                       and one in the second cycle of a crossing: a convolution weight and bias,   mode, writes in both cycles
+                       a dense weight and bias, both shifts, ``AeWidth`` and ``AeSelect``. Module
+                       0 sees the same codes every crossing, each write must change its packets,
+                       and the crossing that first takes each value must be the one that the
+                       rules give, the crossing before it still the old one
+``ae_extremes``        Weights and biases at their ends, both shifts at 0 and ``W`` of 8 and 1,    Activation and latent clamps,
+                       over saturated, quiet and Poisson modules. Each phase must clamp the first  ``W`` at both ends
+                       activation at 0 and 255 and the latent at 0 and ``2^W - 1``, with no
+                       packet truncated
+``ae_upsets``          One copy each of a convolution weight and bias and a dense weight and bias  Forced upset in a triplicated
+                       flipped at different times under traffic, each chosen so that the flipped   register while traffic runs,
+                       value would change the latest packets. No packet may change, ``Upsets``     weight set
+                       must count exactly one per flip, and the registers must read back the
+                       written values
+``ae_resets``          All three modules in the mode at ``W = 4`` through a counter, a link and a  Resets under traffic in the
+                       buffer reset under traffic, each with an I2C START in the crossing where    mode, access right after each
+                       it acts, with the aligner modelled exactly. Weights, settings and command
+                       counts must be unchanged. Then a chip reset with the strobe and the START
+                       in the first cycle after it, every setting and weight at its reset value,
+                       threshold packets, and the mode written up again
+``ae_isolation``       Module 2 in the mode at ``W = 4`` inside a reservation of 120 words while   Isolation of a module in the
+                       modules 0 and 1 send 48 cells every crossing. Module 2 must see no          mode
+                       truncation, and modules 0 and 1 must be truncated
 ``count_link``         Link resets that raise and lower ``D`` between ``+LOW`` and ``+HIGH`` act   Link reset that changes ``D``
                        in the first, a middle and the last crossing of the count-up after a        during the count-up after a
                        counter reset, under Poisson or burst traffic (``+BURST``). The pairs are   counter reset
@@ -383,6 +409,20 @@ Cover point                                 Hit when
 ``ae_select_switched``                      ``AeSelect`` changes under traffic
 ``ae_weight_commit``                        A weight or bias commit is modelled
 ``ae_latent_nonzero``, ``_full_scale``      A latent is nonzero, or at ``2^W - 1``
+``ae_activation_clamp_zero``, ``_top``      A first activation is clamped at 0 or at 255
+``ae_latent_clamp_zero``, ``_top``          A latent is clamped at 0 or at ``2^W - 1``
+``ae_latent_clamp_top_w1``, ``_w8``         A latent is clamped at ``2^W - 1`` with ``W`` of 1 or 8
+``ae_commit_<kind>_phase_<p>``              A write of that kind commits in cycle ``p`` of a crossing
+                                            under traffic and changes the packets in the crossing
+                                            that the rules give, for ``conv_weight``, ``conv_bias``,
+                                            ``dense_weight``, ``dense_bias``, ``shift1``, ``shift2``,
+                                            ``width`` and ``select``
+``ae_upset_<kind>``                         A copy of a weight or bias of that kind is flipped under
+                                            traffic and outvoted
+``ae_<reset>_reset``                        A counter, link, buffer or chip reset acts with a module in
+                                            the mode
+``ae_isolation_reserved``                   A module in the mode inside its reservation sees no
+                                            truncation next to two saturated modules
 ``best_choice_tie_at_n``                    The first cell left out of a best-choice packet has the
                                             code of the last one chosen
 ``best_choice_empty_field``                 A best-choice field carries address 63 for want of cells
@@ -504,7 +544,7 @@ The netlist of ``gdk_conc`` and the cell models replace the RTL in ``tb_top``, a
 - ``gate-top`` runs seed 2 with ``+TEST=profiles +CROSSINGS=200``. It brings the chip up over I2C and sends 40 crossings each of quiet, Poisson, burst, hot-channel and saturated traffic, all in threshold mode.
 - ``gate-top-minimal`` runs the same test and seed on the netlist of the minimal build.
 - ``gate-modes-minimal`` runs seed 88 with ``+TEST=mode_minimal`` on the netlist of the minimal build. It reads the build register, asks for the three modes that are not built, and checks the configuration error and the threshold packets that replace them under Poisson and saturated traffic.
-- ``gate-modes`` runs seed 71 with ``+TEST=mode_each`` and its default of 600 crossings, on 12 output lanes with Poisson traffic of mean 8 on every module. Modules 0, 1 and 2 start in best-choice (N of 6), super-trigger-cell and repeater mode (k of 3), so the first round has three different modes in one crossing. Each of the four rounds of 150 crossings moves every module one mode on, with N of 7, 10 and 13, until every module has run in every mode. The test fails unless the model expected a packet of each mode from each module.
+- ``gate-modes`` runs seed 71 with ``+TEST=mode_each`` and its default of 600 crossings, on 12 output lanes with Poisson traffic of mean 8 on every module. Modules 0, 1 and 2 start in best-choice (N of 6), super-trigger-cell and repeater mode (k of 3), so the first round has three different modes in one crossing. Each of the four rounds of 150 crossings moves every module one mode on, with N of 7, 10 and 13, until every module has run in every mode. In the first half of each of the first three rounds module 1, 2 and then 0 is also in the autoencoder mode, so the mode meets each of the other four in one crossing. The test fails unless the model expected a packet of each mode from each module, an autoencoder packet next to each other mode and a nonzero latent.
 - ``gate-ecc`` runs seed 175 with ``+TEST=ecc_counters +LANES=1 +ENABLE=1``: twelve injections into word 0 of a write group at one lane, eight of one entry bit and four of two code bits that keep the packet's length, with every output word, ``EccCorrected``, ``EccUncorrectable`` and ``Status`` bit 5 checked against the model.
 - ``gate-reset`` runs seed 18 with ``+TEST=reset_chip +CROSSINGS=200``. After 60 crossings of saturated traffic ``rst_n`` falls with packets in the buffer and on the output lanes. While it is low the strobe and the lanes are idle, no row may leave and the I2C target must not acknowledge a read. The strobe, the lanes and I2C start again in the first cycle after the reset. The first accesses read the chip id and a threshold at its reset value, and the phase error counter must be 0. The chip is then configured again and runs 200 crossings of Poisson traffic.
 - ``gate-compare`` runs seed 92 with ``+TEST=mode_buffer_reset`` and its default of 600 crossings twice, first on the RTL with the command line of ``make test`` and then on the netlist. It fails unless both runs pass and their records are identical. ``GATE_COMPARE_TEST``, ``GATE_COMPARE_SEED`` and ``GATE_COMPARE_ARGS`` set another run. Note that the two runs must take the same plusargs. At ``+CROSSINGS=200`` the last Poisson phase of this test is 400 crossings shorter, which leaves 400 fewer packets of each module and other full and truncated counts, while the rows before the drain are the same as at 600.
@@ -558,24 +598,25 @@ Check                    Fault in the copy                                      
 Results
 ~~~~~~~
 
-Each figure below was taken with the make target named in it, on the shared machine with other jobs running, so the run times are rough. The allocator, the buffer and the formatter were laid out again for the current RTL and their routed netlists proved again (``make pnr-equivalence EQ_UNITS="alloc buffer outfmt"``). The register file was laid out for the buffer ECC, with the split budget of the injection report, and its copy count and upset tests are from then, since its RTL has not changed. The other units' figures come from the last layout run of every unit, and their RTL has not changed since. The netlist tests ran on the netlists of ``make synth`` and ``make synth-minimal`` of the current RTL, four targets at a time, and their run times are those of the simulation.
+Each figure below was taken with the make target named in it, on the shared machine with other jobs running, so the run times are rough. The allocator, the buffer and the formatter were laid out again for the current RTL and their routed netlists proved again (``make pnr-equivalence EQ_UNITS="alloc buffer outfmt"``). The register file was laid out for the buffer ECC, with the split budget of the injection report, and its copy count and upset tests are from then, since its RTL has not changed. The other units' figures come from the last layout run of every unit, and their RTL has not changed since. The netlist tests, ``tmr-check`` and ``tmr-gate`` ran on the netlists of ``make synth``, ``make synth-minimal`` and the register file synthesized alone of the current RTL, with the autoencoder mode, two targets at a time, and their run times are those of the simulation.
 
 =========================  ======================================================  ==============
 Target                     Result                                                  Run time
 =========================  ======================================================  ==============
-``tmr-check``              5217 of 5217 bits held by three distinct flops          1 min 50 s
+``tmr-check``              9985 of 9985 bits held by three distinct flops          28 s
 ``tmr-gate``               passed, 199 checks over 24 upsets                       (in the above)
-``tmr-check-routed``       1953 of 1953 bits held by three distinct flops          35 s
+``tmr-check-routed``       6721 of 6721 bits held by three distinct flops          35 s
 ``tmr-gate-routed``        passed, 199 checks over 24 upsets                       (in the above)
-``gate-top``               passed, 58,251 checks                                   1 min
-``gate-modes``             passed, 115,792 checks                                  1 min 30 s
-``gate-reset``             passed, 338,534 checks                                  3 min 51 s
-``gate-ecc``               passed, 81,918 checks                                   1 min 58 s
+``gate-top``               passed, 58,251 checks                                   1 min 9 s
+``gate-modes``             passed, 136,008 checks, about 1,080 autoencoder         1 min 24 s
+                           packets a module
+``gate-reset``             passed, 338,534 checks                                  6 min 46 s
+``gate-ecc``               passed, 81,918 checks                                   4 min 54 s
 ``gate-xstart``            passed, 171 checks                                      5 s
-``gate-compare``           9,403 rows and 28,093 decisions identical               17 s and 57 s
-``gate-top-minimal``       passed, 58,251 checks                                   41 s
-``gate-modes-minimal``     passed, 109,305 checks                                  45 s
-``gate-xstart-minimal``    passed, 171 checks                                      4 s
+``gate-compare``           9,403 rows and 28,093 decisions identical               14 s and 78 s
+``gate-top-minimal``       passed, 58,251 checks                                   22 s
+``gate-modes-minimal``     passed, 109,305 checks                                  25 s
+``gate-xstart-minimal``    passed, 171 checks                                      5 s
 ``pnr-equivalence``        13 of 13 routed units equivalent, the allocator, the    41 s
                            buffer and the formatter proved again on their new
                            layouts
