@@ -20,6 +20,7 @@ select_CORE      = 1800
 best_choice_CORE = 1100
 stc_CORE         = 900
 repeater_CORE    = 850
+ae_CORE          = 1900
 packer_CORE      = 1500
 alloc_CORE       = 460
 buffer_CORE      = 1420
