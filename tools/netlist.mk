@@ -120,8 +120,11 @@ gate-xstart-minimal:
 # EQUIVALENCE OF THE LAID-OUT UNITS
 # Each line of the unit list names a unit, its top module and its file list. pnr-equivalence proves the routed
 # netlist of every unit, pnr-equivalence-synth the synthesized one. EQ_UNITS picks some units by name.
+# A routed netlist is proved through the synthesized netlist of its unit.
 pnr-equivalence: EQ_NETLIST = final
+pnr-equivalence: EQ_THROUGH = synth
 pnr-equivalence-synth: EQ_NETLIST = synth
+pnr-equivalence-synth: EQ_THROUGH =
 
 pnr-equivalence pnr-equivalence-synth:
 	@test -s $(EQ_UNITS_FILE) || { echo "$@: no unit list $(EQ_UNITS_FILE)" >&2; exit 1; }
@@ -133,7 +136,8 @@ pnr-equivalence pnr-equivalence-synth:
 	  if [ -n "$(EQ_UNITS)" ]; then case " $(EQ_UNITS) " in *" $$unit "*) ;; *) continue ;; esac; fi; \
 	  count=$$((count + 1)); \
 	  tools/eqcheck_unit.sh $$unit $$top $$files $(EQ_PNR)/$$unit/$(EQ_NETLIST).v $(EQ_PNR)/$$unit/stages \
-	    $(EQ_BUILD)/$$unit-$(EQ_NETLIST) $(SLOW_LIB) $(EQ_BUDGET) $(EQ_THREADS) < /dev/null \
+	    $(EQ_BUILD)/$$unit-$(EQ_NETLIST) $(SLOW_LIB) $(EQ_BUDGET) $(EQ_THREADS) \
+	    $(if $(EQ_THROUGH),$(EQ_PNR)/$$unit/$(EQ_THROUGH).v) < /dev/null \
 	    > $(EQ_BUILD)/$$unit-$(EQ_NETLIST).out 2>&1 || status=1; \
 	  grep '^EQCHECK' $(EQ_BUILD)/$$unit-$(EQ_NETLIST).out >> $(EQ_BUILD)/$(EQ_NETLIST).txt \
 	    || { echo "EQCHECK $$unit $(EQ_NETLIST).v: FAIL, no result" >> $(EQ_BUILD)/$(EQ_NETLIST).txt; status=1; }; \
