@@ -24,12 +24,13 @@ best choice         ``gdk_best_choice``    55,019          whole
 super trigger cell  ``gdk_stc``            16,656          whole
 repeater            ``gdk_repeater``       13,424          whole
 packer              ``gdk_packer``         26,685          whole
+autoencoder engine  ``gdk_ae``             160,051         whole
 allocator           ``gdk_alloc``          7,541           whole
 buffer              ``gdk_buffer``         131,046         96 words (69,431)      384 words of flops
 output formatter    ``gdk_outfmt``         5,151           whole
 ==================  =====================  ==============  =====================  =================================
 
-The cell counts are those of ``make synth-unit`` with the unit's file list. Calibration and best choice are above 40,000 cells and are laid out whole, because their half-select fan-out and sorting network are the paths we most need to see after layout. The register file stays above 40,000 cells at one module, because the weight set of the autoencoder does not shrink with the module count. It was laid out at that size, which took about 4 minutes. The autoencoder engine is not in the table and has not been laid out.
+The cell counts are those of ``make synth-unit`` with the unit's file list. Calibration and best choice are above 40,000 cells and are laid out whole, because their half-select fan-out and sorting network are the paths we most need to see after layout. The register file stays above 40,000 cells at one module, because the weight set of the autoencoder does not shrink with the module count. It was laid out at that size, which took about 4 minutes. One autoencoder engine is laid out whole although it is four times that size, because its multiplier trees and the half flops that steer them are the paths we most need to see. Its layout took about 3 minutes. The three engines of the default build are copies of it, so one is laid out.
 
 Port delays
 -----------
@@ -82,7 +83,7 @@ Path              Content
 Results
 -------
 
-Every unit passes at both corners with every net routed and no router DRC violation. The register file, the aligner, the selector and the packer were laid out again for the autoencoder mode (``make pnr-packer pnr-select pnr-aligner pnr-regfile``). The register file now holds the weight set, and its 11,288 pins set its core side at 2700 um, where the 1700 um core failed pin placement. Its worst setup path is the reset recovery into the status hold register (1.70 ns at the slow corner). The allocator, the buffer and the formatter were laid out again when the read response came to carry voted start bits and tags and the lead of the window, and the allocator's error flag learned the discarded packets (``make pnr-alloc pnr-buffer pnr-outfmt``). The buffer's worst setup path is still the injection report (0.915 ns at the slow corner). The other units have not changed since the last full ``make -j4 pnr``, which took 21 minutes with four units laid out at a time. The cells are those after layout, with the port and hold buffers and without fill. Slacks are in ns, from the parasitics extracted from the routed layout.
+Every unit passes at both corners with every net routed and no router DRC violation. The autoencoder engine was laid out whole on a 1900 um core (``make pnr-ae``). Its 5,481 pins, 4,752 of them weights, fit two tracks apart. Synthesis alone left the netlist 1.97 ns short before repair, on the paths from the weights into the dense sums, and placement with timing repair closed them. Its worst setup path now runs from a cell code into a partial sum of the convolution (0.87 ns at the slow corner), and the path from the dense half flop keeps 1.13 ns. The register file, the aligner, the selector and the packer were laid out again for the autoencoder mode (``make pnr-packer pnr-select pnr-aligner pnr-regfile``). The register file now holds the weight set, and its 11,288 pins set its core side at 2700 um, where the 1700 um core failed pin placement. Its worst setup path is the reset recovery into the status hold register (1.70 ns at the slow corner). The allocator, the buffer and the formatter were laid out again when the read response came to carry voted start bits and tags and the lead of the window, and the allocator's error flag learned the discarded packets (``make pnr-alloc pnr-buffer pnr-outfmt``). The buffer's worst setup path is still the injection report (0.915 ns at the slow corner). The other units have not changed since the last full ``make -j4 pnr``, which took 21 minutes with four units laid out at a time. The cells are those after layout, with the port and hold buffers and without fill. Slacks are in ns, from the parasitics extracted from the routed layout.
 
 ===========  ========  ======  ========  =======  ==========  =========  ==========  =========  ========  ===
 Unit         Size      Cells   Area um2  Die mm2  Setup slow  Hold slow  Setup fast  Hold fast  Unrouted  DRC
@@ -100,6 +101,7 @@ packer       whole     37869   556573    2.372    3.666       0.253      7.270  
 alloc        whole     8437    92298     0.250    3.532       0.283      7.149       0.184      0         0
 buffer       96 words  83190   1016250   2.132    0.915       0.422      1.988       0.196      0         0
 outfmt       whole     6708    84582     0.270    0.997       0.239      2.030       0.190      0         0
+ae           whole     175030  1710510   3.764    0.869       0.378      6.197       0.170      0         0
 ===========  ========  ======  ========  =======  ==========  =========  ==========  =========  ========  ===
 
 Best choice places its entries by rank, one level of compares a stage, and keeps 5.98 ns at the slow corner. In calibration the worst path ends at the ``cal`` output. The buffer has the least slack of all (0.92 ns), in its injection report. The formatter keeps 1.00 ns, from the visible count of the read response to the read request under the 7 ns output delay, where it had 0.57 ns while it voted the start bits itself.

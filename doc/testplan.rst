@@ -563,7 +563,7 @@ The first check falls after the first rising edge in reset. A flop that has lost
 Equivalence of the laid-out units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Layout takes the chip unit by unit. Each line of ``syn/layout/units.txt`` names a unit, its top module and its file list, and layout leaves the synthesized netlist, the routed netlist and the stage files of synthesis in ``build/pnr/<unit>/``. For every unit ``pnr-equivalence`` writes a reference of the unit's RTL from the same file list, so at the size that was laid out, and proves the routed netlist equal to it with the stage files as hints. ``pnr-equivalence-synth`` does the same for the synthesized netlist, and ``EQ_UNITS`` picks units by name.
+Layout takes the chip unit by unit. Each line of ``syn/layout/units.txt`` names a unit, its top module and its file list, and layout leaves the synthesized netlist, the routed netlist and the stage files of synthesis in ``build/pnr/<unit>/``. For every unit ``pnr-equivalence`` writes a reference of the unit's RTL from the same file list, so at the size that was laid out, and proves the routed netlist equal to it in two steps. The routed netlist is first proved equal to the unit's synthesized netlist without hints, and the synthesized netlist is then proved equal to the reference with the stage files as hints, because the router buffers, resizes and renames the gates that the hints name. In the one-step proof of the routed autoencoder engine against its RTL, 1094 of 5230 compare points were still open after an hour, with none found different. ``pnr-equivalence-synth`` runs the second step alone, and ``EQ_UNITS`` picks units by name.
 
 - The one clock is ``clk``, and the registers are compared freely, not one to one, because synthesis may merge or copy them.
 - Every power-up state of the netlist must act as some power-up state of the RTL.
@@ -592,13 +592,15 @@ Check                    Fault in the copy                                      
 ``gate-compare``         bit 0 of lane 11 of ``out_word`` without reset, holding its x     both runs pass, the records differ
                                                                                            from row 0
 ``gate-xstart-minimal``  the ``out_strobe`` flop without reset, holding its value          fails in the first reset cycle
-``pnr-equivalence``      one NAND2 of the timing unit replaced by a NOR2                   not equivalent (exit 1)
+``pnr-equivalence``      one NAND2 of the timing unit replaced by a NOR2, one-step proof   not equivalent (exit 1)
+``pnr-equivalence``      one NAND2 of the routed autoencoder engine replaced by a NOR2     not equivalent in the first step
+                                                                                           (exit 1 after 16 s)
 =======================  ================================================================  ==================================
 
 Results
 ~~~~~~~
 
-Each figure below was taken with the make target named in it, on the shared machine with other jobs running, so the run times are rough. The allocator, the buffer and the formatter were laid out again for the current RTL and their routed netlists proved again (``make pnr-equivalence EQ_UNITS="alloc buffer outfmt"``). The register file was laid out for the buffer ECC, with the split budget of the injection report, and its copy count and upset tests are from then, since its RTL has not changed. The other units' figures come from the last layout run of every unit, and their RTL has not changed since. The netlist tests, ``tmr-check`` and ``tmr-gate`` ran on the netlists of ``make synth``, ``make synth-minimal`` and the register file synthesized alone of the current RTL, with the autoencoder mode, two targets at a time, and their run times are those of the simulation.
+Each figure below was taken with the make target named in it, on the shared machine with other jobs running, so the run times are rough. The autoencoder engine was laid out for the first time and its routed netlist proved with the two-step proof (``make pnr-ae``, ``make pnr-equivalence EQ_UNITS=ae``). The register file, the aligner, the selector and the packer were laid out again for the autoencoder mode, and the allocator, the buffer and the formatter for the fix of the buffer path, and their routed netlists were proved with the one-step proof of the time. The routed register file's copy count and upset test are from its layout for the autoencoder mode. The other units' figures come from the last layout run of every unit, and their RTL has not changed since. The netlist tests, ``tmr-check`` and ``tmr-gate`` ran on the netlists of ``make synth``, ``make synth-minimal`` and the register file synthesized alone of the current RTL, with the autoencoder mode, two targets at a time, and their run times are those of the simulation.
 
 =========================  ======================================================  ==============
 Target                     Result                                                  Run time
@@ -617,11 +619,11 @@ Target                     Result                                               
 ``gate-top-minimal``       passed, 58,251 checks                                   22 s
 ``gate-modes-minimal``     passed, 109,305 checks                                  25 s
 ``gate-xstart-minimal``    passed, 171 checks                                      5 s
-``pnr-equivalence``        13 of 13 routed units equivalent, the allocator, the    41 s
-                           buffer and the formatter proved again on their new
-                           layouts
-``pnr-equivalence-synth``  13 of 13 synthesized units equivalent at the last       5 min
-                           full run, not run again for the changed units
+``pnr-equivalence``        14 of 14 routed units equivalent, the autoencoder       41 s, and 8 min
+                           engine in two steps and the others in one step          for the engine
+``pnr-equivalence-synth``  14 of 14 synthesized units equivalent, the engine on    5 min, and 2 min
+                           its own layout and the others at the last full run,     for the engine
+                           not run again for the changed units
 =========================  ======================================================  ==============
 
 ==================  ========  ======  ===========  ============
@@ -640,9 +642,10 @@ packer              whole     26 s    58 s         don't-care
 allocator           whole     3 s     not run      don't-care
 buffer              96 words  36 s    not run      none
 output formatter    whole     2 s     not run      don't-care
+autoencoder engine  whole     507 s   112 s        none
 ==================  ========  ======  ===========  ============
 
-The time of each unit is the time of its proof in the equivalence checker. Every proof ended with exit 0. The allocator, the buffer and the formatter were proved on their layouts of the current RTL, and the register file on its layout for the buffer ECC. The synthesized netlists of these four were not proved again. The x of the formatter comes from the assertion code only (the check of the decoder's inputs, which synthesis reads as unknown), which drives no register and no output.
+The time of each unit is the time of its proof in the equivalence checker. Every proof ended with exit 0. The routed autoencoder engine took 4 s against its synthesized netlist and 503 s from there to the RTL, on a loaded machine. The allocator, the buffer and the formatter were proved on their layouts of the current RTL, and the register file on its layout for the buffer ECC. The synthesized netlists of these four were not proved again. The x of the formatter comes from the assertion code only (the check of the decoder's inputs, which synthesis reads as unknown), which drives no register and no output.
 
 Error flag at a buffer reset
 ----------------------------
