@@ -19,6 +19,7 @@ ROW = re.compile(r"M\d+\t\w+\t\S+\t\d+\t(control|data)\t[\w-]+\t\S+\t(-|killed|s
                  r"\t[^\t]*\t[^\t]+\t[^\t]+")
 TEST_ENDS = ("no TEST PASSED line", "zero checks")
 MAX_WAIVERS = 2
+PROOFS = ROOT / "dv/mutants/proofs"
 
 
 def fail(message):
@@ -107,8 +108,36 @@ def run_mutant(row, out, timeout, patterns):
 
 
 # EQUIVALENCE
+def prove_harness(row, out, timeout, slots):
+    """Proves the row with its own harness, which compares gold/rtl without the fault and gate/rtl with it."""
+    tree = out / row["id"] / "sby"
+    shutil.rmtree(tree, ignore_errors=True)
+    if not copy_with_fault(row, tree / "gate", ("rtl",)):
+        return "error", f"old text not found on {row['file']}:{row['line']}"
+    shutil.copytree(ROOT / "rtl", tree / "gold" / "rtl")
+    for harness in [*PROOFS.glob(f"{row['id']}.*"), *PROOFS.glob(f"{row['id']}_*")]:
+        shutil.copy(harness, tree)
+
+    # Only a full proof counts, so a harness in any other mode fails
+    config = tree / f"{row['id']}.sby"
+    if not re.search(r"^mode prove$", config.read_text(), re.MULTILINE):
+        return "not proved", f"{os.path.relpath(PROOFS / config.name, ROOT)} is not in mode prove"
+    log = tree / "sby.log"
+    code, reason = launch(["sby", "-f", "-d", str(tree / "work"), str(config)], tree, log, timeout, slots=slots)
+    if reason:
+        return ("time-out" if reason.startswith("timed out") else "error"), \
+            f"sby {reason}, log in {os.path.relpath(log, ROOT)}"
+    text = log.read_text(errors="replace")
+    verdicts = re.findall(r"DONE \((\w+), rc=", text)
+    proved = code == 0 and verdicts == ["PASS"] and "successful proof" in text
+    return ("proved" if proved else "not proved"), \
+        f"sby on {config.name}: {verdicts[-1] if verdicts else 'no verdict'}, log in {os.path.relpath(log, ROOT)}"
+
+
 def prove(row, out, timeout, slots):
     """Proves the module of the row's file with the fault equal to the module without it."""
+    if (PROOFS / f"{row['id']}.sby").is_file():
+        return prove_harness(row, out, timeout, slots)
     tree = out / row["id"] / "eqy"
     if not copy_with_fault(row, tree, ("rtl",)):
         return "error", f"old text not found on {row['file']}:{row['line']}"
@@ -179,7 +208,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=float, default=300.0, help="wall-clock limit of one run in seconds")
     parser.add_argument("--record", action="store_true", help="write the results into the table's result column")
-    parser.add_argument("--prove", action="store_true", help="prove the rows marked equivalent with eqy instead")
+    parser.add_argument("--prove", action="store_true", help="prove the rows marked equivalent instead")
     arguments = parser.parse_args()
 
     table = ROOT / arguments.table
