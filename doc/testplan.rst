@@ -840,21 +840,28 @@ error       the row could not be applied, or the run failed without an error lin
 
 The runner prints one line per row and then ``N killed, N survived, N waived``, and each copy keeps its logs under ``build/mutants/<id>/tests/``. A survivor gets a new test, or is proved equivalent to the unmutated RTL with eqy, and its waiver then starts with ``equivalent``. At most two rows may carry any other waiver, and the runner fails if more do.
 
-``make mutants-eqy`` proves every row marked equivalent. For each one eqy compares the module of the row's file with the fault against the same module without it, both read with yosys-slang and with the assertions left out. Only that file differs, so the modules below it are the same on both sides and are kept as black boxes. Only ports and flops are matched by name, because an internal net may differ where no flop or output can see it. ``make formal`` runs it, with the rows side by side in ``build/mutants-eqy``, because ``make mutants`` clears ``build/mutants/<id>`` of each row while it runs.
+``make mutants-eqy`` proves every row marked equivalent. For a row without a harness of its own eqy compares the module of the row's file with the fault against the same module without it, both read with yosys-slang and with the assertions left out. Only that file differs, so the modules below it are the same on both sides and are kept as black boxes. Only ports and flops are matched by name, because an internal net may differ where no flop or output can see it. ``make formal`` runs it, with the rows side by side in ``build/mutants-eqy``, because ``make mutants`` clears ``build/mutants/<id>`` of each row while it runs.
 
 A unit joins ``dv/mutants/ci.txt`` in the landing where its own tests first pass, and its rows then run in CI.
 
 Results
 ~~~~~~~
 
-Every unit and top-level test passed in the landing of each draw, so every unit is in ``dv/mutants/ci.txt`` and ``make mutants`` runs all 36 rows. It took 94 seconds with three jobs on a loaded machine.
+Every unit and top-level test passed in the landing of each draw, so every unit is in ``dv/mutants/ci.txt`` and ``make mutants`` runs all 45 rows. It took 30 seconds with two jobs on a loaded machine.
 
 The buffer write rework removed the lines of M24 and M26, so they left the table, and a second draw with the seed ``gandaki-2`` added the data rows M31 and M32. M25 and M27 follow their lines, which moved. The buffer ECC moved the lines of several rows, which follow them, and a fourth draw with the seed ``gandaki-4`` took three control and three data rows (M34 to M39) from the lines changed since the release (``draw.py --since``). The files with changed lines already held two rows each, so that draw allows three rows a file, the smallest limit that fills it, and its line in the table says so.
+
+The autoencoder mode added about 1,345 lines of RTL, so an eighth draw with the seed ``gandaki-8`` took four control and three data rows (M44 to M50) from the lines changed since the commit before its engine, at most two rows a file, which spreads them over the three engine files and the top level. M47 flips a constant of the convolution's slot table, whose shape check then stops elaboration, so it left the table, and a ninth draw with the seed ``gandaki-9`` added the control row M51 in its place.
+
+Two of the new rows cannot be killed by a legal test, and eqy could not prove them, so each has a proof harness of its own in ``dv/mutants/proofs/``. ``make mutants-eqy`` runs a row's harness where one exists and eqy otherwise. A harness reads the row's module as it is and from the faulty copy under two names, gives both the same free inputs and asserts that every output is equal, and SymbiYosys must prove it by k-induction. A bounded result does not count. Flops without a reset start at zero in both copies, and the reset may return in any cycle.
+
+- M44 sets the autoencoder fields of the minimal build to ones. In that build they are driven only by that line and read only by the packer, which ignores them without the mode, so the harness proves the packer of the minimal configuration with the fields at zero against the same packer with the fields at one (depth 2). The same harness in the default configuration does not prove.
+- M48 inverts the enable of the latch of the second shift, the latent limit and the placement in the dense stage. The engine holds the select bit, the width and both shifts from the start cycle to the next, so the stage sees them stable in both cycles that could load them. The harness assumes exactly the input rules that the engine gives the stage (start low in reset, never in two cycles in a row, settings held over the start cycle), and it takes the dense sums of both copies from one free input, because their 256 multipliers kept the solver busy for more than ten minutes and the fault does not touch them (depth 6). Without the settings rule the proof fails at step 5.
 
 =========  =====  ==========================================================================
 Result     Rows   Rows and notes
 =========  =====  ==========================================================================
-killed     30     M09 was first given ``top/tb_top_26_dr8``, where the register file already
+killed     37     M09 was first given ``top/tb_top_26_dr8``, where the register file already
                   holds the reference latency until a link reset, so it survived. It now
                   names ``gdk_aligner/tb_gdk_aligner_6_linkreset``, which kills it.
                   M34, M35, M36 and M39 survived the unit benches that the draw gave
@@ -862,7 +869,7 @@ killed     30     M09 was first given ``top/tb_top_26_dr8``, where the register 
                   They now name ``gdk_bufpath/tb_gdk_bufpath_1_ecc``,
                   ``gdk_bufpath/tb_gdk_bufpath_1_ecc_resets`` and
                   ``gdk_regfile/tb_gdk_regfile_11_ecc``, which kill them.
-waived     6      M04, M18, M21 and M25 are proved equivalent by ``make mutants-eqy``.
+waived     8      M04, M18, M21, M25, M44 and M48 are proved equivalent by ``make mutants-eqy``.
                   M14 and M23 flip a reset value that no later cycle reads, each with its
                   reason in the table.
 survived   0
