@@ -1,6 +1,7 @@
 module tb_gdk_ae;
   import gdk_pkg::*;
 
+  `include "gdk_tb_cover.svh"
   `include "gdk_tb_ae.svh"
 
   localparam int unsigned WatchdogCycles = 100000;

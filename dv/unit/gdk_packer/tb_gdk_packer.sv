@@ -1,5 +1,6 @@
 module tb_gdk_packer;
   import gdk_pkg::*;
+  `include "gdk_tb_cover.svh"
   `include "gdk_tb_ae.svh"
 
   localparam int unsigned RequestDelay = 1;
