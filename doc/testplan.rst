@@ -912,19 +912,21 @@ Cover point totals
 Results
 ~~~~~~~
 
-Every Verilator run passed, and no run is listed as a known failure. The figures are from the ``.ci/run`` with the autoencoder mode in the default build.
+Every Verilator run passed, and no run is listed as a known failure. The figures are from the ``.ci/run`` with the tests of the autoencoder mode under traffic.
 
 =========================================  =============================  ================  ==================
 Figure                                     Measured                       Target            Make target
 =========================================  =============================  ================  ==================
-Runs in Verilator                          289 passed, 0 failed           every run passes  ``make coverage``
+Runs in Verilator                          296 passed, 0 failed           every run passes  ``make coverage``
 Line coverage of ``rtl/``                  2032 of 2032 (100.0 %) after   at least 90 %     ``make coverage``
                                            the exclusions
 Branch coverage of ``rtl/``                2397 of 2397 (100.0 %) after   at least 90 %     ``make coverage``
                                            the exclusions
-Cover points hit                           155 of 155, the rarest         every point       ``make coverage``
-                                           ``command_2`` and two
-                                           injection cases once
+Cover points hit                           186 of 186, the rarest once:   every point       ``make coverage``
+                                           the resets, upsets and
+                                           isolation of the autoencoder
+                                           tests, ``command_2`` and two
+                                           injection cases
 =========================================  =============================  ================  ==================
 
 Each of the 18 models is translated by one Verilator job and its C++ files are then compiled side by side with the free slots of the pool. A chip-level model takes about 1.5 CPU minutes to translate and about 10 to compile at ``-O1``. The unit models of the register file, best choice and super trigger cell compile their testbench and unit into one large function, which took 5 to 9 minutes at ``-O1`` whatever the jobs. An optimize line in their ``tests.txt`` compiles them at ``-O0``, which takes 33 to 147 seconds each with the same coverage data and runs that stay short. A top-level run takes 20 to 60 CPU seconds in Verilator, and a register test 2 to 4 minutes against about 26 seconds in the simulator. `CI run time`_ gives the time of the whole target.
@@ -970,9 +972,11 @@ the same with the autoencoder engine     43 min 8    20,293 s     4,897 MiB    n
 the same with the buffer-path fix        57 min 36   27,427 s     5,424 MiB    nothing else on the machine
 the autoencoder mode, largest lists      26 min 40   12,646 s     4,727 MiB    nothing else on the machine
 first, lent slots returned
+the same with the mode's tests under     29 min 25   13,849 s     4,579 MiB    nothing else on the machine
+traffic
 =======================================  ==========  ===========  ===========  ======================================
 
-In the run with the lists in build order, formal ended after 8 min 53 s, test after 24 min 4 and coverage after 33 min 14, and the register tests in Verilator ran last, alone on the machine for the final 6 minutes. The peak memory counts every process on the machine, and the largest single process held 2.4 GiB. In the run with turns, formal ended after 16 min 26 s, test after 21 min 59 and coverage after 32 min 54, and the last register test ended 6 minutes before the last top-level run. The CPU seconds of the checks, 29 and 32 minutes of 8 cores in the two runs, put the floor of ``.ci/run`` at about the half hour, because every run of the simulator also keeps helper threads busy, and half of them went into the top-level and register runs in Verilator (4,682 and 2,315 s of run time), where a register test takes 2 to 4 minutes against 26 seconds in the simulator. In the run with the buffer ECC, formal ended after 8 min 4 s, test after 25 min 14 and coverage after 39 min 23. It ran 250 runs in each simulator, 36 mutation rows and six proof tasks, where the run before the ECC had 214, 30 and five. In the run with the fix of the buffer path, mutants ended after 3 min 16 s, formal after 20 min 33 s, test after 39 min 18 and coverage after 57 min 36, with 278 runs in each simulator, 38 mutation rows and seven proof tasks. An earlier run of the same tree failed coverage on an exclusion whose lines had moved, after 55 min 35, and its coverage data passed once the exclusion followed its lines. In the run with the autoencoder mode, mutants ended after 1 min 26 s, formal after 6 min 37 s, test after 17 min 28 and coverage after 26 min 40, with 289 runs in each simulator. The runner started the chip-level and register models first, their builds took 4 to 7 minutes, and the three unit models compiled at ``-O0`` took under 2 minutes each. The CPU seconds fell to less than half of the run before although the runs grew, and we have not measured how much of that comes from the slots returned to the pool. The margin to the half hour is 3 min 20 s on 8 cores, so a machine with fewer cores will not meet it.
+In the run with the lists in build order, formal ended after 8 min 53 s, test after 24 min 4 and coverage after 33 min 14, and the register tests in Verilator ran last, alone on the machine for the final 6 minutes. The peak memory counts every process on the machine, and the largest single process held 2.4 GiB. In the run with turns, formal ended after 16 min 26 s, test after 21 min 59 and coverage after 32 min 54, and the last register test ended 6 minutes before the last top-level run. The CPU seconds of the checks, 29 and 32 minutes of 8 cores in the two runs, put the floor of ``.ci/run`` at about the half hour, because every run of the simulator also keeps helper threads busy, and half of them went into the top-level and register runs in Verilator (4,682 and 2,315 s of run time), where a register test takes 2 to 4 minutes against 26 seconds in the simulator. In the run with the buffer ECC, formal ended after 8 min 4 s, test after 25 min 14 and coverage after 39 min 23. It ran 250 runs in each simulator, 36 mutation rows and six proof tasks, where the run before the ECC had 214, 30 and five. In the run with the fix of the buffer path, mutants ended after 3 min 16 s, formal after 20 min 33 s, test after 39 min 18 and coverage after 57 min 36, with 278 runs in each simulator, 38 mutation rows and seven proof tasks. An earlier run of the same tree failed coverage on an exclusion whose lines had moved, after 55 min 35, and its coverage data passed once the exclusion followed its lines. In the run with the autoencoder mode, mutants ended after 1 min 26 s, formal after 6 min 37 s, test after 17 min 28 and coverage after 26 min 40, with 289 runs in each simulator. The runner started the chip-level and register models first, their builds took 4 to 7 minutes, and the three unit models compiled at ``-O0`` took under 2 minutes each. The CPU seconds fell to less than half of the run before although the runs grew, and we have not measured how much of that comes from the slots returned to the pool. The margin to the half hour is 3 min 20 s on 8 cores, so a machine with fewer cores will not meet it. With the mode's tests under traffic, seven more runs in each simulator, mutants ended after 1 min 29 s, formal after 4 min 24 s, test after 18 min 3 and coverage after 29 min 25, and the margin is 35 seconds.
 
 Known gaps
 ----------
