@@ -702,12 +702,16 @@ package gdk_pkg;
       input logic [MaxModules-1:0][OccW-1:0] reservation,
       input logic [MaxModules-1:0][OccW-1:0] cap);
     gdk_cfg_error_t error;
+    int unsigned used;
     int unsigned limit;
     int unsigned room;
     int unsigned reserved;
     error = '0;
-    limit = occupancy_limit(cfg, int'(lanes));
-    room = headroom(cfg, int'(lanes));
+
+    // Limits of the lane count that the allocator will use
+    used = (lanes == 0) ? 1 : ((int'(lanes) > cfg.out_lanes) ? cfg.out_lanes : int'(lanes));
+    limit = occupancy_limit(cfg, used);
+    room = headroom(cfg, used);
     reserved = 0;
     error.lane_range = (lanes == 0) || (int'(lanes) > cfg.out_lanes);
     for (int unsigned m = 0; m < cfg.modules; m++) begin
