@@ -507,14 +507,18 @@ module tb_regs;
   // reservation_over, cap_under}
   function automatic logic [6:0] expected_error(setting_t setting);
     logic [6:0] error;
-    int unsigned lanes;
+    int unsigned lanes;  // as the allocator takes it
     int unsigned room;
     int unsigned reserved;
     error = '0;
+
+    // Bits 0 and 1 judge a count out of range with the limits of the count the allocator uses
     lanes = setting.lanes;
+    if (lanes == 0) lanes = 1;
+    if (lanes > MaxOutLanes) lanes = MaxOutLanes;
     room = headroom_rows(lanes);
     reserved = 0;
-    error[3] = (lanes == 0) || (lanes > MaxOutLanes);
+    error[3] = (setting.lanes == 0) || (setting.lanes > MaxOutLanes);
     for (int m = 0; m < MaxModules; m++) begin
       if (setting.enable[m]) begin
         reserved += setting.reservation[m] + room;

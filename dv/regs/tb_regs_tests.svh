@@ -401,6 +401,52 @@ task automatic test_config_error();
     expect_config_error($sformatf("one module at two lanes, reservation %0d", reserved), setting);
   end
 
+  // Lane counts 0 and 13 to 15 against the limits of 1 and 12 lanes
+  setting = default_setting();
+  for (int m = 0; m < MaxModules; m++) begin
+    setting.reservation[m] = 0;
+    setting.cap[m] = 36;
+  end
+  setting.lanes = 1;
+  write_setting(setting);
+  expect_config_error("three modules at one lane, caps 36", setting);
+  setting.lanes = 0;
+  reg_write(RegOutLanes, {8'd0});
+  expect_config_error("three modules at lane count 0, caps 36", setting);
+  module_index = $urandom_range(MaxModules - 1, 0);
+  setting.cap[module_index] = 10;
+  write_value(RegCap + 16'(2 * module_index), 2, 64'd10);
+  expect_config_error($sformatf("lane count 0, cap 10 of module %0d", module_index), setting);
+
+  setting.cap[module_index] = 36;
+  setting.lanes = 13;
+  write_setting(setting);
+  expect_config_error("three modules at lane count 13, caps 36", setting);
+  for (int unsigned lanes = 14; lanes <= 15; lanes++) begin
+    setting.lanes = lanes;
+    reg_write(RegOutLanes, {8'(lanes)});
+    expect_config_error($sformatf("three modules at lane count %0d, caps 36", lanes), setting);
+  end
+
+  for (int m = 0; m < MaxModules; m++) begin
+    setting.reservation[m] = 92;
+    setting.cap[m] = 40;
+  end
+  setting.lanes = 13;
+  write_setting(setting);
+  expect_config_error("reservations 92/92/92 at lane count 13", setting);
+  for (int unsigned lanes = 14; lanes <= 15; lanes++) begin
+    setting.lanes = lanes;
+    reg_write(RegOutLanes, {8'(lanes)});
+    expect_config_error($sformatf("reservations 92/92/92 at lane count %0d", lanes), setting);
+  end
+  setting.lanes = 12;
+  reg_write(RegOutLanes, {8'd12});
+  expect_config_error("reservations 92/92/92 at 12 lanes", setting);
+  setting = default_setting();
+  write_setting(setting);
+  expect_config_error("reset setting after the clamped lane counts", setting);
+
   // Best-choice counts and repeater periods
   setting = default_setting();
   write_setting(setting);
