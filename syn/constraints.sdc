@@ -23,7 +23,5 @@ set_false_path -from [get_ports rst_n]
 set_false_path -from [get_ports {i2c_scl i2c_sda}]
 
 # RESET TREE
-# The synchronized reset drives every flop and stays unbuffered until placement, so its recovery and removal checks would only show an unrepaired net. Set TIME_RESET_TREE=1 in the layout once the tree is built.
-if {![info exists ::env(TIME_RESET_TREE)] || $::env(TIME_RESET_TREE) == 0} {
-  set_false_path -to [all_registers -async_pins]
-}
+# The synchronized reset leaves a flop of the reset synchronizer and is timed for recovery like any register
+# path. Synthesis leaves its buffer tree to layout and times the tree that it expects there.
