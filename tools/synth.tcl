@@ -73,6 +73,9 @@ report_design_area > $outdir/area.rpt
 report_cell_usage -flat > $outdir/cells.rpt
 report_estimate -path_count 4 > $outdir/estimate.rpt
 
+# Recovery of the asynchronous resets, which the paths above rarely reach
+report_checks -to [all_registers -async_pins] -path_count 1 -digits 3 > $outdir/recovery.rpt
+
 # The worst path into each group of endpoints named in SYNTH_ENDPOINTS, groups split by semicolons
 file delete $outdir/endpoints.rpt
 if {[info exists ::env(SYNTH_ENDPOINTS)] && [string trim $::env(SYNTH_ENDPOINTS)] ne ""} {

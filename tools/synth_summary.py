@@ -22,7 +22,7 @@ def main():
     folder = Path(sys.argv[1])
     log_path = Path(sys.argv[2])
     texts = {}
-    for name in ("results.rpt", "area.rpt", "cells.rpt", "timing.rpt", "estimate.rpt"):
+    for name in ("results.rpt", "area.rpt", "cells.rpt", "timing.rpt", "estimate.rpt", "recovery.rpt"):
         path = folder / name
         if not path.is_file() or path.stat().st_size == 0:
             raise SystemExit(f"synth_summary: {path} is missing or empty")
@@ -49,6 +49,8 @@ def main():
     endpoints = re.findall(r"^Endpoint (\S+), slack (-?[0-9.]+)", texts["timing.rpt"], re.MULTILINE)
     need(endpoints or None, "endpoint", "timing.rpt")
     starts = re.findall(r"^Startpoint (\S+),", texts["timing.rpt"], re.MULTILINE)
+    recovery = need(re.search(r"^Endpoint (\S+), slack (-?[0-9.]+)\nStartpoint (\S+),", texts["recovery.rpt"], re.MULTILINE),
+                    "recovery path", "recovery.rpt")
     estimated_paths = re.findall(r"^Path from (\S+) to (\S+): .*slack (-?[0-9.]+)", texts["estimate.rpt"], re.MULTILINE)
     need(estimated_paths or None, "path", "estimate.rpt")
 
@@ -68,6 +70,9 @@ def main():
         f"total negative slack (ns)        {total_negative}",
         f"worst setup slack, layout estimate (ns)  {estimated_slack}",
         f"clock relaxed by synthesis       {'yes' if relaxed else 'no'}",
+        f"worst recovery slack, netlist (ns)  {recovery.group(2)}",
+        f"  from {recovery.group(3)}",
+        f"  to   {recovery.group(1)}",
         "",
         "worst netlist paths (slack ns, start, end):",
     ]
