@@ -184,12 +184,20 @@ module tb_gdk_regfile;
     return mode == 2'd0;
   endfunction
 
+  // Lane count as the allocator takes it
+  function automatic int ref_lanes_taken(logic [3:0] lanes);
+    if (lanes == 0) return 1;
+    return (lanes > 12) ? 12 : int'(lanes);
+  endfunction
+
   function automatic logic [6:0] ref_config_error(int build);
     logic [6:0] error;
+    int lanes;
     int room;
     int reserved;
     error = '0;
-    room = ref_headroom(int'(m_lanes_staged));
+    lanes = ref_lanes_taken(m_lanes_staged);
+    room = ref_headroom(lanes);
     reserved = 0;
     for (int m = 0; m < 3; m++) begin
       if (m_enable_staged[m]) begin
@@ -197,7 +205,7 @@ module tb_gdk_regfile;
         if (int'(m_cap_staged[m]) < room) error[0] = 1'b1;
       end
     end
-    error[1] = reserved > ref_limit(int'(m_lanes_staged));
+    error[1] = reserved > ref_limit(lanes);
     for (int m = 0; m < 3; m++) begin
       if (!ref_mode_built(build, m_mode[2*m+:2])) error[2] = 1'b1;
     end
@@ -1147,6 +1155,9 @@ module tb_gdk_regfile;
     foreach (mapped_addresses[i]) bus_read(mapped_addresses[i]);
   endtask
 
+  int lane_counts[6] = '{0, 1, 12, 13, 14, 15};
+  int limit_settings[4][2] = '{'{0, 10}, '{0, 36}, '{0, 40}, '{92, 40}};  // reservation, cap
+
   task automatic test_config();
     // Limits on the default settings are valid
     idle(2);
@@ -1192,6 +1203,31 @@ module tb_gdk_regfile;
     bus_write(RegOutLanes, 8'd12);
     step();
     for (int m = 0; m < 3; m++) write_bytes(RegReservation + 16'(2 * m), 64'd64, 2);
+
+    // Limits at the lane count taken
+    bus_write(RegEnable, 8'h07);
+    foreach (lane_counts[i]) begin
+      bus_write(RegOutLanes, 8'(lane_counts[i]));
+      foreach (limit_settings[j]) begin
+        for (int m = 0; m < 3; m++) begin
+          write_bytes(RegReservation + 16'(2 * m), 64'(limit_settings[j][0]), 2);
+          write_bytes(RegCap + 16'(2 * m), 64'(limit_settings[j][1]), 2);
+        end
+        idle(2);
+        bus_read(RegConfigError);
+        for (int build = 0; build < Builds; build++) begin
+          expect_value($sformatf("config error, %0d lanes, reservations %0d, caps %0d, build %0d",
+                                 lane_counts[i], limit_settings[j][0], limit_settings[j][1], build),
+                       64'(read_data[build]), 64'(ref_config_error(build)));
+        end
+      end
+    end
+    bus_write(RegOutLanes, 8'd12);
+    for (int m = 0; m < 3; m++) begin
+      write_bytes(RegReservation + 16'(2 * m), 64'd64, 2);
+      write_bytes(RegCap + 16'(2 * m), 64'd96, 2);
+    end
+    read_expect(RegConfigError, 8'h00);
 
     // Best choice parameters
     bus_write(RegBcCount, 8'd0);
