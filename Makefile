@@ -225,8 +225,9 @@ check-coverage-tools:
 # SYNTHESIS
 # make synth is the default build, make synth-minimal the build without the optional modes. The summary of a
 # build also gives the worst path into each group of SYNTH_ENDPOINTS, here the buffer's packet counts, head
-# pointers and stored and free counts, which end the formatter's read-request loop.
-SYNTH_ENDPOINTS := u_buffer.packets*;u_buffer.head_*;u_buffer.stored*;u_buffer.room*
+# pointers and stored and free counts, which end the formatter's read-request loop, and the allocator's
+# occupancy.
+SYNTH_ENDPOINTS := u_buffer.packets*;u_buffer.head_*;u_buffer.stored*;u_buffer.room*;u_alloc.occupancy*
 
 synth: synth-default
 
