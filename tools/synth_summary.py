@@ -49,8 +49,11 @@ def main():
     endpoints = re.findall(r"^Endpoint (\S+), slack (-?[0-9.]+)", texts["timing.rpt"], re.MULTILINE)
     need(endpoints or None, "endpoint", "timing.rpt")
     starts = re.findall(r"^Startpoint (\S+),", texts["timing.rpt"], re.MULTILINE)
-    recovery = need(re.search(r"^Endpoint (\S+), slack (-?[0-9.]+)\nStartpoint (\S+),", texts["recovery.rpt"], re.MULTILINE),
-                    "recovery path", "recovery.rpt")
+    # A unit alone takes its reset from a port that the constraints cut, so only a build must show a path.
+    recovery = re.search(r"^Endpoint (\S+), slack (-?[0-9.]+)\nStartpoint (\S+),", texts["recovery.rpt"], re.MULTILINE)
+    if recovery is None and (os.environ.get("SYNTH_RECOVERY") == "required"
+                             or not re.match(r"no path is found\s*$", texts["recovery.rpt"], re.IGNORECASE)):
+        raise SystemExit("synth_summary: recovery.rpt has no recovery path")
     estimated_paths = re.findall(r"^Path from (\S+) to (\S+): .*slack (-?[0-9.]+)", texts["estimate.rpt"], re.MULTILINE)
     need(estimated_paths or None, "path", "estimate.rpt")
 
@@ -70,9 +73,11 @@ def main():
         f"total negative slack (ns)        {total_negative}",
         f"worst setup slack, layout estimate (ns)  {estimated_slack}",
         f"clock relaxed by synthesis       {'yes' if relaxed else 'no'}",
-        f"worst recovery slack, netlist (ns)  {recovery.group(2)}",
-        f"  from {recovery.group(3)}",
-        f"  to   {recovery.group(1)}",
+        f"worst recovery slack, netlist (ns)  {recovery.group(2) if recovery else 'none, no timed path'}",
+    ]
+    if recovery:
+        lines += [f"  from {recovery.group(3)}", f"  to   {recovery.group(1)}"]
+    lines += [
         "",
         "worst netlist paths (slack ns, start, end):",
     ]
