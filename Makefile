@@ -226,7 +226,7 @@ check-coverage-tools:
 # make synth is the default build, make synth-minimal the build without the optional modes. The summary of a
 # build also gives the worst path into each group of SYNTH_ENDPOINTS, here the buffer's packet counts, head
 # pointers and stored and free counts, which end the formatter's read-request loop, and the allocator's
-# occupancy.
+# occupancy. A build must show a recovery path from the reset synchronizer.
 SYNTH_ENDPOINTS := u_buffer.packets*;u_buffer.head_*;u_buffer.stored*;u_buffer.room*;u_alloc.occupancy*
 
 synth: synth-default
@@ -238,7 +238,7 @@ $(addprefix synth-,$(BUILDS)): synth-%: rtl/$(TOP)_%.f $(SDC)
 	@status=0; SYNTH_ENDPOINTS='$(SYNTH_ENDPOINTS)' $(SYNTH) $< $(TOP) $(SDC) $(OUT)/synth-$* $(SYNTH_THREADS) \
 	  $(SLOW_LIB) $(TECH_LEF) $(CELL_LEF) > $(OUT)/synth-$*/synth.log 2>&1 || status=$$?; \
 	if [ $$status -ne 0 ]; then tail -40 $(OUT)/synth-$*/synth.log; echo "synth-$*: failed (exit $$status)"; exit 1; fi
-	SYNTH_ENDPOINTS='$(SYNTH_ENDPOINTS)' $(SYNTH_SUMMARY) $(OUT)/synth-$* $(OUT)/synth-$*/synth.log
+	SYNTH_ENDPOINTS='$(SYNTH_ENDPOINTS)' SYNTH_RECOVERY=required $(SYNTH_SUMMARY) $(OUT)/synth-$* $(OUT)/synth-$*/synth.log
 
 # One unit alone, from a file list of its RTL: make synth-unit UNIT=gdk_alloc UNIT_FILES=path.f
 synth-unit: $(SDC)
