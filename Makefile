@@ -240,6 +240,30 @@ $(addprefix synth-,$(BUILDS)): synth-%: rtl/$(TOP)_%.f $(SDC)
 	if [ $$status -ne 0 ]; then tail -40 $(OUT)/synth-$*/synth.log; echo "synth-$*: failed (exit $$status)"; exit 1; fi
 	SYNTH_ENDPOINTS='$(SYNTH_ENDPOINTS)' SYNTH_RECOVERY=required $(SYNTH_SUMMARY) $(OUT)/synth-$* $(OUT)/synth-$*/synth.log
 
+# RESET RELEASE
+# Synthesis times recovery at the slow corner only and removal nowhere. make reset-timing builds the reset tree
+# of each synthesized build, with every other net held as it is, and times recovery and removal of the
+# synchronized reset at both corners. Nothing is placed, so every wire has zero delay.
+RESET_TIMING_OUT     := $(OUT)/reset-timing
+RESET_TIMING_THREADS ?= 4
+
+.PHONY: reset-timing $(addprefix reset-timing-,$(BUILDS))
+
+reset-timing: $(addprefix reset-timing-,$(BUILDS))
+
+$(addprefix reset-timing-,$(BUILDS)): reset-timing-%: syn/reset_timing.tcl $(SDC)
+	@test -s $(OUT)/synth-$*/$(TOP).v || { echo "$@: no netlist $(OUT)/synth-$*/$(TOP).v, make synth-$* writes it" >&2; exit 1; }
+	@rm -rf $(RESET_TIMING_OUT)/$*
+	@mkdir -p $(RESET_TIMING_OUT)/$*
+	@echo "timing the reset release of the $* build, log in $(RESET_TIMING_OUT)/$*/reset_timing.log"
+	@status=0; NETLIST=$(OUT)/synth-$*/$(TOP).v DESIGN_NAME=$(TOP) REPORTS_DIR=$(RESET_TIMING_OUT)/$* PDK_ROOT=$(PDK_ROOT) \
+	  openroad -no_init -threads $(RESET_TIMING_THREADS) -exit syn/reset_timing.tcl \
+	  > $(RESET_TIMING_OUT)/$*/reset_timing.log 2>&1 || status=$$?; \
+	if [ $$status -ne 0 ] || ! grep -q '^RESET TIMING PASSED' $(RESET_TIMING_OUT)/$*/reset_timing.log; then \
+	  tail -20 $(RESET_TIMING_OUT)/$*/reset_timing.log; echo "$@: failed (exit $$status)"; exit 1; \
+	fi
+	@cat $(RESET_TIMING_OUT)/$*/reset_timing.rpt
+
 # One unit alone, from a file list of its RTL: make synth-unit UNIT=gdk_alloc UNIT_FILES=path.f
 synth-unit: $(SDC)
 	@test -n "$(UNIT)" -a -f "$(UNIT_FILES)" || { echo "synth-unit: set UNIT and UNIT_FILES" >&2; exit 1; }
@@ -268,13 +292,14 @@ unit_files = $(word 3,$(shell awk '$$1 == "$(1)"' $(LAYOUT)/units.txt))
 .PHONY: $(addprefix pnr-,$(LAYOUT_UNITS))
 
 # With make -j N, N units are laid out at once.
-# After the layouts come the proofs and tests of the routed netlists, then the top-level netlist tests of the
-# full default and minimal builds, which make synth and make synth-minimal write.
+# After the layouts come the proofs and tests of the routed netlists, then the reset release and the top-level
+# netlist tests of the full default and minimal builds, which make synth and make synth-minimal write.
 pnr:
 	@status=0; $(MAKE) --no-print-directory -k $(addprefix pnr-,$(LAYOUT_UNITS)) || status=1; \
 	$(LAYOUT_TABLE) $(LAYOUT_OUT) $(LAYOUT_UNITS) || status=1; \
 	$(MAKE) --no-print-directory -k pnr-equivalence tmr-check-routed tmr-gate-routed || status=1; \
 	$(MAKE) --no-print-directory -k synth synth-minimal || status=1; \
+	$(MAKE) --no-print-directory -k reset-timing || status=1; \
 	$(MAKE) --no-print-directory -k gate-top gate-modes gate-reset gate-ecc gate-xstart gate-compare gate-top-minimal gate-modes-minimal gate-xstart-minimal || status=1; \
 	if [ $$status -ne 0 ]; then echo "pnr: FAIL"; else echo "pnr: every unit laid out, proved and tested"; fi; exit $$status
 
