@@ -522,7 +522,7 @@ Register           Bits   Field
 ``ConfigError``    6      latent width ``W`` outside 1 to 8
 =================  =====  =================================================================
 
-``ConfigError`` bits 0, 1 and 3 are computed from the staged enables, lane count, reservations and caps, with ``T`` and ``H`` for the staged lane count, and software sees a bad setting before it applies it. ``ConfigError``, ``Status`` bit 0 and the status word follow a write two cycles after its commit cycle. ``Build`` reads ``0x0F`` in the default build and ``0x00`` in the minimal build.
+``ConfigError`` bits 0, 1 and 3 are computed from the staged enables, lane count, reservations and caps, with ``T`` and ``H`` for the staged lane count as the allocator takes it (0 as 1, above 12 as 12), and software sees a bad setting before it applies it. ``ConfigError``, ``Status`` bit 0 and the status word follow a write two cycles after its commit cycle. ``Build`` reads ``0x0F`` in the default build and ``0x00`` in the minimal build.
 
 Multi-byte registers
 ~~~~~~~~~~~~~~~~~~~~

@@ -1,7 +1,7 @@
 Gandaki-CONC layout
 ===================
 
-The default build synthesizes to about 507,000 cells (``make synth``), which is more than the layout flow takes in one run on the machines we share. We therefore lay the design out unit by unit. Each unit is synthesized alone at the slow corner and placed and routed by the stock OpenROAD flow scripts on the IHP SG13G2 platform, from one layout config and one SDC that take their per-unit settings from variables. The full-size design is timed only by synthesis (``make synth``), so the layout results below say nothing about paths that cross from one unit to another. The tools behind each step are named in Tools, Steps.
+The default build synthesizes to about 1,130,000 cells (``make synth``), which is more than the layout flow takes in one run on the machines we share. We therefore lay the design out unit by unit. Each unit is synthesized alone at the slow corner and placed and routed by the stock OpenROAD flow scripts on the IHP SG13G2 platform, from one layout config and one SDC that take their per-unit settings from variables. The full-size design is timed only in its synthesized netlist (``make synth``, and ``make reset-timing`` for the synchronized reset), so the layout results below say nothing about paths that cross from one unit to another. The tools behind each step are named in Tools, Steps.
 
 Units and sizes
 ---------------
@@ -51,7 +51,7 @@ formatter output pins       7.0 ns       0 ns         registered, kept with ``rd
 
 Two signals cross two units in one cycle. The read request is formed from the registered read response in the formatter and steers the pop in the buffer. We split that cycle as 2.5 ns for the response to arrive, 3 ns in the formatter and 7 ns in the buffer. The buffer's report that the injected word is written (``inject_done``) clears the injection register in the same cycle, because the next write group may follow in the next cycle. The buffer has 5.5 ns for it and the register file 7 ns.
 
-The I2C pins are false paths, as in the top-level constraints. The reset pins of the flops are not timed until placement has buffered the reset net. From clock tree synthesis on, a hook of the layout config drops that exception, and ``rst_n`` is timed for recovery and removal like a registered input, because it is released by the reset synchronizer of the top level.
+The I2C pins are false paths, as in the top-level constraints. The reset pins of the flops are not timed until placement has buffered the reset net. From clock tree synthesis on, a hook of the layout config drops that exception, and ``rst_n`` is timed for recovery and removal like a registered input, because it is released by the reset synchronizer of the top level. The path from that synchronizer to the reset port of each unit is timed only in the synthesized netlist of the whole chip.
 
 Layout settings
 ---------------
@@ -83,14 +83,14 @@ Path              Content
 Results
 -------
 
-Every unit passes at both corners with every net routed and no router DRC violation. The autoencoder engine was laid out whole on a 1900 um core (``make pnr-ae``). Its 5,481 pins, 4,752 of them weights, fit two tracks apart. Synthesis alone left the netlist 1.97 ns short before repair, on the paths from the weights into the dense sums, and placement with timing repair closed them. Its worst setup path now runs from a cell code into a partial sum of the convolution (0.87 ns at the slow corner), and the path from the dense half flop keeps 1.13 ns. The register file, the aligner, the selector and the packer were laid out again for the autoencoder mode (``make pnr-packer pnr-select pnr-aligner pnr-regfile``). The register file now holds the weight set, and its 11,288 pins set its core side at 2700 um, where the 1700 um core failed pin placement. Its worst setup path is the reset recovery into the status hold register (1.70 ns at the slow corner). The allocator, the buffer and the formatter were laid out again when the read response came to carry voted start bits and tags and the lead of the window, and the allocator's error flag learned the discarded packets (``make pnr-alloc pnr-buffer pnr-outfmt``). The buffer's worst setup path is still the injection report (0.915 ns at the slow corner). The other units have not changed since the last full ``make -j4 pnr``, which took 21 minutes with four units laid out at a time. The cells are those after layout, with the port and hold buffers and without fill. Slacks are in ns, from the parasitics extracted from the routed layout.
+Every unit passes at both corners with every net routed and no router DRC violation. The autoencoder engine was laid out whole on a 1900 um core (``make pnr-ae``). Its 5,481 pins, 4,752 of them weights, fit two tracks apart. Synthesis alone left the netlist 1.97 ns short before repair, on the paths from the weights into the dense sums, and placement with timing repair closed them. Its worst setup path now runs from a cell code into a partial sum of the convolution (0.87 ns at the slow corner), and the path from the dense half flop keeps 1.13 ns. The aligner, the selector and the packer were laid out again for the autoencoder mode (``make pnr-packer pnr-select pnr-aligner``), and the register file on the current RTL (``make pnr-regfile``). The register file holds the weight set, and its 11,288 pins set its core side at 2700 um, where the 1700 um core failed pin placement. Its worst setup path is the reset recovery from its reset port into a weight copy (3.39 ns at the slow corner). The allocator, the buffer and the formatter were laid out again when the read response came to carry voted start bits and tags and the lead of the window, and the allocator's error flag learned the discarded packets (``make pnr-alloc pnr-buffer pnr-outfmt``). The buffer's worst setup path is still the injection report (0.915 ns at the slow corner). The other units have not changed since the last full ``make -j4 pnr``, which took 21 minutes with four units laid out at a time. The cells are those after layout, with the port and hold buffers and without fill. Slacks are in ns, from the parasitics extracted from the routed layout.
 
 ===========  ========  ======  ========  =======  ==========  =========  ==========  =========  ========  ===
 Unit         Size      Cells   Area um2  Die mm2  Setup slow  Hold slow  Setup fast  Hold fast  Unrouted  DRC
 ===========  ========  ======  ========  =======  ==========  =========  ==========  =========  ========  ===
 timing       whole     390     6044      0.020    4.503       0.354      8.129       0.201      0         0
 i2c_target   whole     508     8428      0.020    7.815       0.535      8.965       0.197      0         0
-regfile      1 module  123422  2036120   7.508    1.702       0.463      6.300       0.185      0         0
+regfile      1 module  123664  2034040   7.508    3.390       0.253      6.606       0.181      0         0
 aligner      1 module  57778   825723    1.796    6.452       0.235      7.843       0.177      0         0
 calib        whole     52831   722164    2.220    3.680       0.296      7.154       0.159      0         0
 select       whole     31711   430604    3.386    3.353       0.374      7.237       0.184      0         0

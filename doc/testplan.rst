@@ -484,7 +484,7 @@ Test                           What it covers
 =============================  ==================================================================================
 ``reset_values``               Identification and build bits, every control register, reservations, caps, masks, gains and thresholds of cells 0, 47, 48 and 143, status, counters and snapshot at reset, unmapped addresses read as zero and ignore writes, phase bit once strobes run
 ``write_read``                 Every control register class written and read back, bits above a register's width, commit of cap, mask and threshold on the highest byte, unmapped writes between the bytes of a threshold, values after a chip reset, threshold and gain commits seen in the packet counts, staged enables, lane count and reservations read back at once and applied at the status row after a buffer reset
-``config_error``               Reservations of 128, caps of 31 and 32 on one module at every lane count from 2 to 12, lane counts 0 to 15 with three modules, one module at two lanes around ``T``, best-choice count and repeater period out of range, modes not built, several causes at once, and the status word flag, all against our own ``T`` and ``H``
+``config_error``               Reservations of 128, caps of 31 and 32 on one module at every lane count from 2 to 12, lane counts 0 to 15 with three modules, lane counts 0 and 13 to 15 with caps and reservations that only the limits of 1 and 12 lanes flag, one module at two lanes around ``T``, best-choice count and repeater period out of range, modes not built, several causes at once, and the status word flag, all against our own ``T`` and ``H``
 ``first_cycle_after_reset``    No acknowledge and no output row in reset, then an I2C write and the phase-fixing strobe in the first cycle out of reset, then a counter, orbit, link and buffer reset, each followed by an I2C write in the first cycle of the crossing where it acts and a snapshot in that crossing, a staged lane count that misses one switch and takes the next, and packet framing after the switches
 ``counters_and_snapshot``      Live crossing id, bunch and orbit after counter and orbit resets and across an orbit wrap, a bunch read latched across a counter reset, counter and orbit resets in the last bunch of an orbit, ``Packets`` growing by one a crossing, fast-command errors for seven invalid words, phase errors for missing and off-phase strobes whose words are not executed, sticky status bit clearing, packet framing under off-phase strobes, all 36 snapshot words with the snapshot bunch, orbit and crossing id, and a module with neither reservation nor cap whose drops set the overflow bit and status word flag, count in ``Drops`` and flag its next packet
 ``forced_upset``               Three single-bit upsets of one copy of a triplicated register under traffic (best-choice count, a gain, a mask, a threshold, active enables, a staged cap, active lane count or mode), the upset counter advancing by one each time, every register reading its written value, and three packets per crossing with consecutive crossing ids throughout
@@ -600,27 +600,30 @@ Check                    Fault in the copy                                      
 Results
 ~~~~~~~
 
-Each figure below was taken with the make target named in it, on the shared machine with other jobs running, so the run times are rough. The autoencoder engine was laid out for the first time and its routed netlist proved with the two-step proof (``make pnr-ae``, ``make pnr-equivalence EQ_UNITS=ae``). The register file, the aligner, the selector and the packer were laid out again for the autoencoder mode, and the allocator, the buffer and the formatter for the fix of the buffer path, and their routed netlists were proved with the one-step proof of the time. The routed register file's copy count and upset test are from its layout for the autoencoder mode. The other units' figures come from the last layout run of every unit, and their RTL has not changed since. The netlist tests, ``tmr-check`` and ``tmr-gate`` ran on the netlists of ``make synth``, ``make synth-minimal`` and the register file synthesized alone of the current RTL, with the autoencoder mode, two targets at a time, and their run times are those of the simulation.
+Each figure below was taken with the make target named in it, on the shared machine with other jobs running, so the run times are rough. The autoencoder engine was laid out for the first time and its routed netlist proved with the two-step proof (``make pnr-ae``, ``make pnr-equivalence EQ_UNITS=ae``). The register file was laid out again on the current RTL and its routed netlist proved in two steps, and its copy count and upset test are from that layout. The aligner, the selector and the packer were laid out again for the autoencoder mode, and the allocator, the buffer and the formatter for the fix of the buffer path, and their routed netlists were proved with the one-step proof of the time. The other units' figures come from the last layout run of every unit, and their RTL has not changed since. The netlist tests, ``tmr-check``, ``tmr-gate`` and ``reset-timing`` ran on the netlists of ``make synth``, ``make synth-minimal`` and the register file synthesized alone of the current RTL, three targets at a time, and the run times of the netlist tests are those of the simulation.
 
 =========================  ======================================================  ==============
 Target                     Result                                                  Run time
 =========================  ======================================================  ==============
-``tmr-check``              9985 of 9985 bits held by three distinct flops          28 s
+``tmr-check``              9985 of 9985 bits held by three distinct flops          23 s
 ``tmr-gate``               passed, 199 checks over 24 upsets                       (in the above)
-``tmr-check-routed``       6721 of 6721 bits held by three distinct flops          35 s
+``tmr-check-routed``       6721 of 6721 bits held by three distinct flops          12 s
 ``tmr-gate-routed``        passed, 199 checks over 24 upsets                       (in the above)
-``gate-top``               passed, 58,251 checks                                   1 min 9 s
-``gate-modes``             passed, 136,008 checks, about 1,080 autoencoder         1 min 24 s
+``gate-top``               passed, 58,251 checks                                   40 s
+``gate-modes``             passed, 136,008 checks, about 1,080 autoencoder         1 min 13 s
                            packets a module
-``gate-reset``             passed, 338,534 checks                                  6 min 46 s
-``gate-ecc``               passed, 81,918 checks                                   4 min 54 s
-``gate-xstart``            passed, 171 checks                                      5 s
-``gate-compare``           9,403 rows and 28,093 decisions identical               14 s and 78 s
-``gate-top-minimal``       passed, 58,251 checks                                   22 s
-``gate-modes-minimal``     passed, 109,305 checks                                  25 s
-``gate-xstart-minimal``    passed, 171 checks                                      5 s
+``gate-reset``             passed, 338,534 checks                                  3 min 50 s
+``gate-ecc``               passed, 81,918 checks                                   1 min 31 s
+``gate-xstart``            passed, 171 checks                                      3 s
+``gate-compare``           9,403 rows and 28,093 decisions identical               10 s and 46 s
+``gate-top-minimal``       passed, 58,251 checks                                   12 s
+``gate-modes-minimal``     passed, 109,305 checks                                  18 s
+``gate-xstart-minimal``    passed, 171 checks                                      2 s
+``reset-timing``           both builds, recovery and removal of the synchronized   3 min 24 s a
+                           reset positive at both corners                          build
 ``pnr-equivalence``        14 of 14 routed units equivalent, the autoencoder       41 s, and 8 min
-                           engine in two steps and the others in one step          for the engine
+                           engine and the register file in two steps and the       for the engine
+                           others in one step
 ``pnr-equivalence-synth``  14 of 14 synthesized units equivalent, the engine on    5 min, and 2 min
                            its own layout and the others at the last full run,     for the engine
                            not run again for the changed units
@@ -631,7 +634,7 @@ Unit                Laid out  Routed  Synthesized  x of the RTL
 ==================  ========  ======  ===========  ============
 timing              whole     1 s     1 s          none
 I2C target          whole     0 s     0 s          don't-care
-register file       1 module  44 s    not run      none
+register file       1 module  34 s    26 s         none
 aligner             1 module  12 s    14 s         none
 calibration         whole     13 s    15 s         none
 selector            whole     14 s    5 s          none
@@ -645,7 +648,7 @@ output formatter    whole     2 s     not run      don't-care
 autoencoder engine  whole     507 s   112 s        none
 ==================  ========  ======  ===========  ============
 
-The time of each unit is the time of its proof in the equivalence checker. Every proof ended with exit 0. The routed autoencoder engine took 4 s against its synthesized netlist and 503 s from there to the RTL, on a loaded machine. The allocator, the buffer and the formatter were proved on their layouts of the current RTL, and the register file on its layout for the buffer ECC. The synthesized netlists of these four were not proved again. The x of the formatter comes from the assertion code only (the check of the decoder's inputs, which synthesis reads as unknown), which drives no register and no output.
+The time of each unit is the time of its proof in the equivalence checker. Every proof ended with exit 0. The routed autoencoder engine took 4 s against its synthesized netlist and 503 s from there to the RTL, on a loaded machine. The routed register file took 8 s against its synthesized netlist and 26 s from there to the RTL. The allocator, the buffer and the formatter were proved on their layouts of the current RTL, and their synthesized netlists were not proved again. The x of the formatter comes from the assertion code only (the check of the decoder's inputs, which synthesis reads as unknown), which drives no register and no output.
 
 Error flag at a buffer reset
 ----------------------------
