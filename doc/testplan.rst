@@ -978,9 +978,11 @@ first, lent slots returned
 the same with the mode's tests under     29 min 25   13,849 s     4,579 MiB    nothing else on the machine
 traffic
 the same, documents changed only         30 min 50   14,538 s     4,040 MiB    nothing else on the machine
+the limits of the lane count taken and    26 min 28   12,471 s     4,390 MiB    nothing else on the machine
+the reset release timed
 =======================================  ==========  ===========  ===========  ======================================
 
-In the run with the lists in build order, formal ended after 8 min 53 s, test after 24 min 4 and coverage after 33 min 14, and the register tests in Verilator ran last, alone on the machine for the final 6 minutes. The peak memory counts every process on the machine, and the largest single process held 2.4 GiB. In the run with turns, formal ended after 16 min 26 s, test after 21 min 59 and coverage after 32 min 54, and the last register test ended 6 minutes before the last top-level run. The CPU seconds of the checks, 29 and 32 minutes of 8 cores in the two runs, put the floor of ``.ci/run`` at about the half hour, because every run of the simulator also keeps helper threads busy, and half of them went into the top-level and register runs in Verilator (4,682 and 2,315 s of run time), where a register test takes 2 to 4 minutes against 26 seconds in the simulator. In the run with the buffer ECC, formal ended after 8 min 4 s, test after 25 min 14 and coverage after 39 min 23. It ran 250 runs in each simulator, 36 mutation rows and six proof tasks, where the run before the ECC had 214, 30 and five. In the run with the fix of the buffer path, mutants ended after 3 min 16 s, formal after 20 min 33 s, test after 39 min 18 and coverage after 57 min 36, with 278 runs in each simulator, 38 mutation rows and seven proof tasks. An earlier run of the same tree failed coverage on an exclusion whose lines had moved, after 55 min 35, and its coverage data passed once the exclusion followed its lines. In the run with the autoencoder mode, mutants ended after 1 min 26 s, formal after 6 min 37 s, test after 17 min 28 and coverage after 26 min 40, with 289 runs in each simulator. The runner started the chip-level and register models first, their builds took 4 to 7 minutes, and the three unit models compiled at ``-O0`` took under 2 minutes each. The CPU seconds fell to less than half of the run before although the runs grew, and we have not measured how much of that comes from the slots returned to the pool. The margin to the half hour is 3 min 20 s on 8 cores, so a machine with fewer cores will not meet it. With the mode's tests under traffic, seven more runs in each simulator, mutants ended after 1 min 29 s, formal after 4 min 24 s, test after 18 min 3 and coverage after 29 min 25, 35 seconds inside the half hour. A second run of the same RTL and tests took 30 min 50 s, so the half hour is met only in some runs.
+In the run with the lists in build order, formal ended after 8 min 53 s, test after 24 min 4 and coverage after 33 min 14, and the register tests in Verilator ran last, alone on the machine for the final 6 minutes. The peak memory counts every process on the machine, and the largest single process held 2.4 GiB. In the run with turns, formal ended after 16 min 26 s, test after 21 min 59 and coverage after 32 min 54, and the last register test ended 6 minutes before the last top-level run. The CPU seconds of the checks, 29 and 32 minutes of 8 cores in the two runs, put the floor of ``.ci/run`` at about the half hour, because every run of the simulator also keeps helper threads busy, and half of them went into the top-level and register runs in Verilator (4,682 and 2,315 s of run time), where a register test takes 2 to 4 minutes against 26 seconds in the simulator. In the run with the buffer ECC, formal ended after 8 min 4 s, test after 25 min 14 and coverage after 39 min 23. It ran 250 runs in each simulator, 36 mutation rows and six proof tasks, where the run before the ECC had 214, 30 and five. In the run with the fix of the buffer path, mutants ended after 3 min 16 s, formal after 20 min 33 s, test after 39 min 18 and coverage after 57 min 36, with 278 runs in each simulator, 38 mutation rows and seven proof tasks. An earlier run of the same tree failed coverage on an exclusion whose lines had moved, after 55 min 35, and its coverage data passed once the exclusion followed its lines. In the run with the autoencoder mode, mutants ended after 1 min 26 s, formal after 6 min 37 s, test after 17 min 28 and coverage after 26 min 40, with 289 runs in each simulator. The runner started the chip-level and register models first, their builds took 4 to 7 minutes, and the three unit models compiled at ``-O0`` took under 2 minutes each. The CPU seconds fell to less than half of the run before although the runs grew, and we have not measured how much of that comes from the slots returned to the pool. The margin to the half hour is 3 min 20 s on 8 cores, so a machine with fewer cores will not meet it. With the mode's tests under traffic, seven more runs in each simulator, mutants ended after 1 min 29 s, formal after 4 min 24 s, test after 18 min 3 and coverage after 29 min 25, 35 seconds inside the half hour. A second run of the same RTL and tests took 30 min 50 s, so the half hour is met only in some runs. With the limits of the lane count taken in the configuration error, mutants ended after 1 min 24 s, formal after 4 min 28 s, test after 14 min 59 and coverage after 26 min 28.
 
 Known gaps
 ----------
