@@ -134,7 +134,7 @@ Every unit takes its crossing boundary from ``tick.first`` and from nothing else
      - Pulse in the sample cycle of the switch row.
    * - status structs
      - every unit, register file
-     - Event pulses for the counters and sticky bits. ``alloc_status`` comes with the response and ``align_status`` with ``aligned.valid``, except ``xid_mismatch`` one cycle later and ``snap_valid`` in the cycle after ``tick.snapshot``. ``timing_status`` comes in the cycle after the strobe.
+     - Event pulses for the counters and sticky bits. ``alloc_status`` comes with the response and ``align_status`` with ``aligned.valid``, except ``xid_mismatch`` one cycle later and ``snap_valid`` in the cycle after ``tick.snapshot``. ``timing_status`` comes in the cycle after the strobe, or after the first cycle of a crossing without one.
    * - ``unlocked``, ``overflow``, ``config_error``
      - top, register file, formatter
      - Levels for the status word.

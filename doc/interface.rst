@@ -6,7 +6,7 @@ Gandaki-CONC takes the trigger cells of three calorimeter modules, 48 cells a mo
 Ports
 -----
 
-There is one clock. Inputs are sampled and outputs change on its rising edge.
+There is one clock. Inputs are sampled and outputs change on its rising edge. The cycle in which an output changes is the first cycle that shows its new value.
 
 ================  =====  =========  ==========================================================
 Port              Dir    Width      Description
@@ -28,9 +28,9 @@ Port              Dir    Width      Description
 Crossings and counters
 ----------------------
 
-A crossing lasts two core cycles, and the fast-command strobe marks its first cycle. We number the crossings at the pins from the first strobe after the block leaves reset. That strobe is in crossing 0, and crossing ``k`` begins ``2k`` cycles after it. Nothing but the I2C target works before that strobe.
+A crossing lasts two core cycles, and the fast-command strobe marks its first cycle. We number the crossings at the pins from the first strobe after the block leaves reset. That strobe is in crossing 0, and crossing ``k`` begins ``2k`` cycles after it. Nothing but the I2C target and the register file works before that strobe.
 
-The first strobe fixes the phase, and only a chip reset releases it. Its word is decoded like any other. From then on a strobe is expected in the first cycle of every crossing. A strobe in a second cycle is ignored together with its word, and it is counted as a phase error. A crossing without a strobe is counted as a phase error too, and it acts as an idle command.
+The first strobe fixes the phase, and only a chip reset releases it. Its word is decoded like any other. From then on a strobe is expected in the first cycle of every crossing. A strobe in a second cycle is ignored together with its word, and it is counted as a phase error. A crossing without a strobe is counted as a phase error too, and it acts as an idle command. A crossing whose only strobe is in its second cycle is counted as two phase errors.
 
 Every crossing has a 5-bit local crossing id, a bunch number from 0 to 3563 and a 32-bit orbit number. They are zero in crossing 0 and advance once per crossing. Crossing 1 thus has crossing id 1 and bunch 1. The orbit number advances when the bunch number wraps to 0, and it wraps from ``0xFFFFFFFF`` to 0.
 
@@ -56,7 +56,7 @@ Code  Word      Command         Effect in crossing ``y + 1``
 I2C target
 ----------
 
-The target answers on the 7-bit address set by ``i2c_addr`` and turns each transfer into one-byte register accesses. Register addresses are 16 bits, sent high byte first. The target runs at standard mode, fast mode and fast-mode plus. It never stretches the clock. In the table ``S`` is a START, ``Sr`` a repeated START and ``P`` a STOP.
+The target answers on the 7-bit address set by ``i2c_addr`` and turns each transfer into one-byte register accesses. Register addresses are 16 bits, sent high byte first. The target runs at standard mode, fast mode, fast-mode plus and any faster rate within the limits of `Pin timing`_. It never stretches the clock. In the table ``S`` is a START, ``Sr`` a repeated START and ``P`` a STOP.
 
 ============  ==================================================================  ==============================
 Transfer      On the bus                                                          Register accesses
@@ -72,29 +72,33 @@ Current read  ``S``, address + R, ``n`` bytes as above, ``P``                   
 
 The address pointer is loaded when the low address byte has been acknowledged. It advances by one with each register access, wraps from ``0xFFFF`` to 0 and is kept between transfers. A current read therefore continues after the last byte written or read. A device address other than ``i2c_addr`` is not acknowledged, and the target then ignores the bus until the next START or STOP. A data byte written to the target's address is always acknowledged, whatever the register address.
 
-The write of a data byte is issued in the cycle in which ``i2c_sda_low`` is released at the end of that byte's ACK. We call this cycle the commit cycle of the write. The read of the first byte of a read transfer is issued in the cycle in which ``i2c_sda_low`` is asserted to acknowledge the device address. Each further read is issued when the target sees SCL rise in the controller's ACK, 8 or 9 cycles after the pin. No read is issued after a NACK, and ``n`` bytes on the bus cost ``n`` reads.
+The write of a data byte is issued in the cycle in which ``i2c_sda_low`` is released at the end of that byte's ACK. We call this cycle the commit cycle of the write. The read of the first byte of a read transfer is issued in the cycle in which ``i2c_sda_low`` is asserted to acknowledge the device address. Each further read is issued when the target sees SCL rise in the controller's ACK, 8 or 9 cycles after the pin. No read is issued after a NACK, and ``n`` bytes that end with a NACK cost ``n`` reads.
 
 Pin timing
 ~~~~~~~~~~
 
 SCL and SDA pass through a two-flop synchronizer and a filter that passes a new level after five equal samples. START and STOP are taken from SDA two cycles later than SCL to let SDA change in the same cycle as the SCL falling edge.
 
-=====================================================  ==================================
-Quantity (80 MHz core clock)                           Value
-=====================================================  ==================================
-Pulse on SCL or SDA that is always suppressed          shorter than 4 cycles (50 ns)
-SCL high or low time that is always seen               5 cycles (62.5 ns) or longer
-Data set-up to SCL rising, needed by the target        3 cycles (37.5 ns)
-Data hold after SCL falling, needed by the target      0
-SCL falling at the pin to ``i2c_sda_low`` changing     8 or 9 cycles (100 to 112.5 ns)
-=====================================================  ==================================
+=============================================================  ==================================
+Quantity (80 MHz core clock)                                   Value
+=============================================================  ==================================
+Pulse on SCL or SDA that is always suppressed                  shorter than 4 cycles (50 ns)
+SCL high or low time that is always seen                       5 cycles (62.5 ns) or longer
+SCL low time, needed by the target                             11 cycles (137.5 ns)
+Data set-up to SCL rising, needed by the target                3 cycles (37.5 ns)
+Data hold after SCL falling, needed by the target              0
+START hold, needed by the target                               4 cycles (50 ns)
+START and STOP set-up, needed by the target                    0
+SDA high before a START (bus-free time), needed by the target  5 cycles (62.5 ns)
+SCL falling at the pin to ``i2c_sda_low`` changing             8 or 9 cycles (100 to 112.5 ns)
+=============================================================  ==================================
 
-The target asserts ``i2c_sda_low`` only while it sees SCL low, and it holds each data bit and ACK until it sees the next falling edge.
+The target asserts ``i2c_sda_low`` only while it sees SCL low, and it holds each data bit and ACK until it sees the next falling edge. The least SCL low time lets the target's own change of SDA pass the filter before SCL rises. With a shorter low time the target can take that change for a START or STOP.
 
 Bus errors
 ~~~~~~~~~~
 
-A START or STOP in the middle of a byte ends the transfer. A byte cut this way is never written, and the address pointer keeps its value. A chip reset drops the transfer too. After a START the target expects a device address, and after a STOP it waits for the next START.
+A START or STOP in the middle of a byte ends the transfer. A byte from the controller that is cut this way is never written, and the address pointer keeps its value. A byte that the target sends was read at the ACK before it, so a START or STOP inside it leaves the pointer past that byte. A START or STOP in the SCL high time of an ACK from the controller leaves the pointer past the next byte, which was read at that ACK but never sent. A chip reset drops the transfer too. After a START the target expects a device address, and after a STOP it waits for the next START.
 
 Input lanes
 -----------
@@ -139,7 +143,7 @@ Latency and delay
 
 At lock the lane's latency is ``λ = (x - h) mod 16``, where ``x`` is the local crossing id of ``w0`` and ``h`` is the header of the locked candidate. ``λ`` thus counts to the crossing in which the last bit of the sender's word arrives. A lane whose words arrive whole, the sender's crossing ``n`` in crossing ``n + p``, has ``λ = p``. A lane whose stream is slipped by some bits, with the header of the sender's crossing ``n`` in the word of crossing ``n + p``, has ``λ = p + 1``.
 
-The reference latency ``D`` is the ``RefLatency`` register as it stood at the last link reset or chip reset. Each lane is delayed by ``d = (D - λ) mod 16`` crossings, and ``d`` must lie between 0 and 7. A lane with ``d`` from 8 to 15 still locks, but it is out of range and is treated as unlocked. Its cells are zero, it does not show in ``LaneLock``, and its lock and loss are not counted. ``D`` should be the largest ``λ`` of all lanes, which requires all ``λ`` to lie within 7 of the largest. Every crossing by which ``D`` exceeds the largest ``λ`` adds two cycles of latency.
+The reference latency ``D`` is the ``RefLatency`` register as it stood at the last link reset or chip reset. Each lane is delayed by ``d = (D - λ) mod 16`` crossings, and ``d`` must lie between 0 and 7. A lane with ``d`` from 8 to 15 still locks, but it is out of range and is treated as unlocked. Its cells are zero, it does not show in ``LaneLock``, and its lock and loss are not counted. ``D`` must be at least the largest ``λ``, and every lane must deliver the sender's crossing ``n`` by crossing ``n + 15``. Otherwise a lane can pass the check with the cells of a crossing 16 earlier, because the header holds the crossing id modulo 16. Together with the range of ``d`` this puts every ``λ`` within 7 below ``D``.
 
 After the delay every lane carries the same sender crossing. The sender's crossing ``n`` is handed on to calibration in the first cycle of crossing ``n + D + 2``, and we call that cycle the aligned cycle of crossing ``n``. A lane that locks on the words of crossing ``x`` contributes its cells from the crossing aligned in crossing ``x + 3 + d`` on. Its cells are zero before that.
 
@@ -321,14 +325,17 @@ Bits     Field           Description
 23:20    lanes           the active ``OutLanes`` value as written, 0 and 13 to 15 too
 19       overflow        sticky overflow status, ``Status`` bit 1
 18       config error    configuration error status, ``Status`` bit 0
-17       unlocked        an enabled module has a lane that is not locked in range
+17       unlocked        a module enabled in the active settings has a lane whose ``LaneLock``
+                         bit is clear
 16       applied         1 in the switch row only
 15:10    count           62
-9        uncorrectable   ``Status`` bit 5 as it stands in the cycle before the row's ``out_strobe``
+9        uncorrectable   uncorrectable buffer word, ``Status`` bit 5
 8:5      start lane      lane of the first word of the row whose voted start bit is set, 1 to 11,
                          or 0 if the row carries no packet start
 4:0      index           row number / 8, modulo 32
 =======  ==============  ==============================================================
+
+Bits 19 to 17 and bit 9 are taken from their registers and settings as they stand in the cycle before the row's ``out_strobe``.
 
 A receiver finds status rows by their position, checks the sync pattern and skips their lane 0. It frames the packets by the count of each first word and skips idle words, which only appear where a first word could. The start lane lets it check that framing and regain it after a double error has corrupted a count (see `Buffer ECC`_). At every status row whose start lane ``s`` is not 0, the first packet start of the row is at lane ``s``. A receiver whose framing puts the first start of that row at another lane, or puts none in it, drops the packet it is assembling and frames on from lane ``s`` as a packet start. The words between the corrupted count and that lane are lost to the receiver, and every packet from lane ``s`` on is framed correctly again. At one lane a status row carries no data word, so its start lane is always 0 and it gives no point to re-frame. At two lanes only lane 1 can hold a start.
 
@@ -337,13 +344,13 @@ Buffer reset
 
 Let a buffer reset be sent in crossing ``y``. We call row ``y``, which leaves in crossing ``y + 2``, the reset row ``B``.
 
-- The packet that started before row ``B`` and still has words left is finished. Rows from ``B`` on carry its remaining words in the usual lanes and nothing else. It ends at the word before the next buffered word whose voted start bit is set, or at the last buffered word, so a corrupted count in its first word does not change it.
-- The switch row ``S`` is the first status row after ``B``, never ``B`` itself, and after the row that carries the last word of the finished packet. Row ``S`` carries its status word with ``applied`` set and the new lane count, and idle words on the other lanes. Rows after ``S`` use the new lane count.
+- The packet that started before row ``B`` and still has words left is finished. Rows from ``B`` on carry its remaining words in the usual lanes and nothing else. It ends at the word before the next buffered word whose voted start bit is set, or at the last buffered word, so a corrupted count in its first word does not change it. The row that carries its last word, or row ``B`` when no packet has words left, is the finish row ``F``.
+- The switch row ``S`` is the first status row after ``F``. Row ``S`` carries its status word with ``applied`` set and the new lane count, and idle words on the other lanes. Rows after ``S`` use the new lane count.
 - The staged enables, reservations, caps and lane count become active for the crossings with ``r(n) >= S + 3``, which are the first to appear after the switch. The occupancy is zero for them and the grant start is 0 for the first of them.
 - Every crossing with ``B + 2 <= r(n) <= S + 2`` is flushed, and its packets are counted in ``Discards[m]``.
 - Every other packet that had not started before row ``B`` is discarded from the buffer and counted in ``Discards[m]``. It has also been counted in ``Packets[m]`` or ``Truncations[m]`` at its decision.
 
-A buffer reset sent while the previous one is still under way moves ``B`` forward, and the switch waits for the first status row after it. The flush then runs from the first reset row plus 2 to the final ``S + 2``. The status rows keep their numbering through a buffer reset.
+A buffer reset sent while the previous one is still under way moves ``B`` forward, and the switch waits for the first status row after both ``F`` and the new ``B``. A reset whose row ``B`` is the pending ``S`` is still under way, so it moves the switch to the next status row. The flush then runs from the first reset row plus 2 to the final ``S + 2``. The status rows keep their numbering through a buffer reset.
 
 Each packet of an enabled module thus ends in one way only: sent in full or truncated, dropped, flushed, or discarded from the buffer.
 
@@ -383,7 +390,7 @@ A word is popped when a row carries it, the words of a packet finished at a buff
 Injection
 ~~~~~~~~~
 
-``EccInject`` flips chosen bits of one word as it is written into the buffer, so software and tests can check the code on a running system. In every crossing the packets of modules 0 and 1 are written as one write group in cycle ``a + 9`` and the packet of module 2 as a second group in cycle ``a + 10``. A packet that is flushed or dropped is not written, and a cycle with no packet written has no group. A group that arrives while the buffer discards after a buffer reset is discarded with the buffered words. These are the cycles from the ``out_strobe`` of the row in which the finish ends to the cycle before the ``out_strobe`` of the switch row ``S`` (see `Buffer reset`_). The finish ends in the row that carries the last word of the finished packet, or in row ``B`` when no packet has words left. Such a group is not written, leaves the write address where it is and is never hit by an injection. The words of a group are numbered from 0, the packet of the lower module first, so the packet of module 1 starts at 0 when module 0 writes none. A truncated packet is one word.
+``EccInject`` flips chosen bits of one word as it is written into the buffer, so software and tests can check the code on a running system. In every crossing the packets of modules 0 and 1 are written as one write group in cycle ``a + 9`` and the packet of module 2 as a second group in cycle ``a + 10``. A packet that is flushed or dropped is not written, and a cycle with no packet written has no group. A group that arrives while the buffer discards after a buffer reset, from the ``out_strobe`` of the finish row ``F`` to the cycle before the ``out_strobe`` of the switch row ``S`` (see `Buffer reset`_), is discarded with the buffered words. Such a group is not written, leaves the write address where it is and is never hit by an injection. The words of a group are numbered from 0, the packet of the lower module first, so the packet of module 1 starts at 0 when module 0 writes none. A truncated packet is one word.
 
 An armed injection acts on the first write group written after its commit cycle that has a word at ``index``. In that word it flips entry bits as follows, and the word is stored with the flips.
 
@@ -474,7 +481,7 @@ Address              Name                   Bytes  Access  Reset         Descrip
 ``0x0844 + 0x20m``   ``Truncations[m]``     4      RL      0             Truncated packets accepted
 ``0x0848 + 0x20m``   ``Drops[m]``           2      RL      0             Truncated packets dropped
 ``0x084A + 0x20m``   ``Discards[m]``        2      RL      0             Packets flushed or discarded by a buffer reset
-``0x084C + 0x20m``   ``LockLoss[m]``        2      RL      0             Lanes that lost lock
+``0x084C + 0x20m``   ``LockLoss[m]``        2      RL      0             Lanes that lost a lock in range
 ``0x084E + 0x20m``   ``Relock[m]``          2      RL      0             Lanes that locked in range
 ``0x0900 + 4i``      ``SnapWord[i]``        4      RL      0             Raw word of lane ``i``, 0 to 35
 ``0x0990``           ``SnapBunch``          2      RL      0             Bunch number at the snapshot
@@ -509,7 +516,8 @@ Register           Bits   Field
 ``Status``         0      configuration error, live, any bit of ``ConfigError``
 ``Status``         1      buffer overflow, sticky, set by a drop
 ``Status``         2      crossing phase fixed, live
-``Status``         3      lock lost, sticky, set when any lane loses lock
+``Status``         3      lock lost, sticky, set when a lane loses lock in range, as
+                          ``LockLoss`` counts it
 ``Status``         4      fast-command error, sticky, set by an invalid word or a phase error
 ``Status``         5      uncorrectable buffer word, sticky, set when a popped word has an
                           uncorrectable syndrome
@@ -522,7 +530,7 @@ Register           Bits   Field
 ``ConfigError``    6      latent width ``W`` outside 1 to 8
 =================  =====  =================================================================
 
-``ConfigError`` bits 0, 1 and 3 are computed from the staged enables, lane count, reservations and caps, with ``T`` and ``H`` for the staged lane count as the allocator takes it (0 as 1, above 12 as 12), and software sees a bad setting before it applies it. ``ConfigError``, ``Status`` bit 0 and the status word follow a write two cycles after its commit cycle. ``Build`` reads ``0x0F`` in the default build and ``0x00`` in the minimal build.
+``ConfigError`` bits 0, 1 and 3 are computed from the staged enables, lane count, reservations and caps, with ``T`` and ``H`` for the staged lane count as the allocator takes it (0 as 1, above 12 as 12), and software sees a bad setting before it applies it. ``ConfigError`` and ``Status`` bit 0 show a write from the second cycle after its commit cycle. ``Build`` reads ``0x0F`` in the default build and ``0x00`` in the minimal build.
 
 Multi-byte registers
 ~~~~~~~~~~~~~~~~~~~~
@@ -536,7 +544,30 @@ Counters and status
 
 The counters wrap and are cleared only by a chip reset. Each adds the number of events of a cycle. ``LockLoss[m]``, ``Relock[m]`` and ``XidMismatch`` count lanes, and each lock in range counts as a relock, the first lock after a chip or link reset included. ``Upsets`` adds, in each cycle, the number of triplicated registers whose copies disagree. A register that disagrees for one cycle counts once, three cycles later, and two registers upset in the same cycle count two. ``Xid``, ``Bunch`` and ``Orbit`` show the values of the crossing in which they are read.
 
-A sticky status bit is set in the cycle after its event. Writing 1 to it clears it and writing 0 leaves it.
+Each event is taken in the cycle given below, and the counter, sticky bit or ``LaneLock`` bit changes at the end of that cycle, so a read from the next cycle on shows it. Writing 1 to a sticky bit clears it and writing 0 leaves it.
+
+=======================================  =====================================================  ===================================
+Register                                 Event                                                  Cycle
+=======================================  =====================================================  ===================================
+``Packets[m]``, ``Truncations[m]``,      decision for the crossing whose aligned cycle is       ``a + 8``
+``Drops[m]``, ``Status`` bit 1           ``a``, all three modules
+``Discards[m]``                          flush of the crossing whose aligned cycle is ``a``     ``a + 8``
+``Discards[m]``                          packets discarded from the buffer, in one cycle        first cycle of crossing ``F + 3``
+``LaneLock``                             lock in range, or loss of it, on the words of          second cycle of crossing ``x + 1``
+                                         crossing ``x``
+``Relock[m]``                            lock in range on the words of crossing ``x``           first cycle of crossing ``x + 2``
+``LockLoss[m]``, ``Status`` bit 3        loss of a lock in range on the words of crossing       first cycle of crossing ``x + 2``
+                                         ``x``
+``XidMismatch``                          mismatch in the crossing whose aligned cycle is ``a``  ``a + 1``
+``FcErrors``, ``Status`` bit 4           invalid word with the strobe in the first cycle of     second cycle of that crossing
+                                         a crossing
+``PhaseErrors``, ``Status`` bit 4        crossing without a strobe in its first cycle           second cycle of that crossing
+``PhaseErrors``, ``Status`` bit 4        strobe in the second cycle of a crossing               first cycle of the next crossing
+``EccCorrected``, ``EccUncorrectable``,  popped word                                            see `Buffer ECC`_
+``Status`` bit 5
+=======================================  =====================================================  ===================================
+
+``F`` is the finish row of a buffer reset (see `Buffer reset`_).
 
 When a write applies
 ~~~~~~~~~~~~~~~~~~~~
