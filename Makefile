@@ -21,6 +21,7 @@ PDK_ROOT       ?= /opt/pdk
 
 STDCELL       := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell
 SLOW_LIB      := $(STDCELL)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
+FAST_LIB      := $(STDCELL)/lib/sg13g2_stdcell_fast_1p32V_m40C.lib
 TECH_LEF      := $(STDCELL)/lef/sg13g2_tech.lef
 CELL_LEF      := $(STDCELL)/lef/sg13g2_stdcell.lef
 SDC           := syn/constraints.sdc
@@ -256,7 +257,8 @@ $(addprefix reset-timing-,$(BUILDS)): reset-timing-%: syn/reset_timing.tcl $(SDC
 	@rm -rf $(RESET_TIMING_OUT)/$*
 	@mkdir -p $(RESET_TIMING_OUT)/$*
 	@echo "timing the reset release of the $* build, log in $(RESET_TIMING_OUT)/$*/reset_timing.log"
-	@status=0; NETLIST=$(OUT)/synth-$*/$(TOP).v DESIGN_NAME=$(TOP) REPORTS_DIR=$(RESET_TIMING_OUT)/$* PDK_ROOT=$(PDK_ROOT) \
+	@status=0; NETLIST=$(OUT)/synth-$*/$(TOP).v DESIGN_NAME=$(TOP) REPORTS_DIR=$(RESET_TIMING_OUT)/$* \
+	  SLOW_LIB=$(SLOW_LIB) FAST_LIB=$(FAST_LIB) TECH_LEF=$(TECH_LEF) CELL_LEF=$(CELL_LEF) \
 	  openroad -no_init -threads $(RESET_TIMING_THREADS) -exit syn/reset_timing.tcl \
 	  > $(RESET_TIMING_OUT)/$*/reset_timing.log 2>&1 || status=$$?; \
 	if [ $$status -ne 0 ] || ! grep -q '^RESET TIMING PASSED' $(RESET_TIMING_OUT)/$*/reset_timing.log; then \

@@ -1,10 +1,9 @@
-foreach name {NETLIST DESIGN_NAME REPORTS_DIR} {
+foreach name {NETLIST DESIGN_NAME REPORTS_DIR SLOW_LIB FAST_LIB TECH_LEF CELL_LEF} {
   if {![info exists ::env($name)]} {
     puts stderr "reset_timing: $name is not set"
     exit 2
   }
 }
-set pdk [expr {[info exists ::env(PDK_ROOT)] ? $::env(PDK_ROOT) : "/opt/pdk"}]/ihp-sg13g2/libs.ref/sg13g2_stdcell
 set max_fanout [expr {[info exists ::env(MAX_FANOUT)] ? $::env(MAX_FANOUT) : 8}]
 set sync_flop {u_reset_sync.u_release.q$_DFF_PN0_}
 file mkdir $::env(REPORTS_DIR)
@@ -13,10 +12,10 @@ set path_file $::env(REPORTS_DIR)/reset_paths.rpt
 
 # DESIGN
 define_corners slow fast
-read_liberty -corner slow $pdk/lib/sg13g2_stdcell_slow_1p08V_125C.lib
-read_liberty -corner fast $pdk/lib/sg13g2_stdcell_fast_1p32V_m40C.lib
-read_lef $pdk/lef/sg13g2_tech.lef
-read_lef $pdk/lef/sg13g2_stdcell.lef
+read_liberty -corner slow $::env(SLOW_LIB)
+read_liberty -corner fast $::env(FAST_LIB)
+read_lef $::env(TECH_LEF)
+read_lef $::env(CELL_LEF)
 read_verilog $::env(NETLIST)
 link_design $::env(DESIGN_NAME)
 read_sdc [file join [file dirname [info script]] constraints.sdc]
