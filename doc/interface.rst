@@ -79,21 +79,22 @@ Pin timing
 
 SCL and SDA pass through a two-flop synchronizer and a filter that passes a new level after five equal samples. START and STOP are taken from SDA two cycles later than SCL to let SDA change in the same cycle as the SCL falling edge.
 
-=============================================================  ==================================
-Quantity (80 MHz core clock)                                   Value
-=============================================================  ==================================
-Pulse on SCL or SDA that is always suppressed                  shorter than 4 cycles (50 ns)
-SCL high or low time that is always seen                       5 cycles (62.5 ns) or longer
-SCL low time, needed by the target                             11 cycles (137.5 ns)
-Data set-up to SCL rising, needed by the target                3 cycles (37.5 ns)
-Data hold after SCL falling, needed by the target              0
-START hold, needed by the target                               4 cycles (50 ns)
-START and STOP set-up, needed by the target                    0
-SDA high before a START (bus-free time), needed by the target  5 cycles (62.5 ns)
-SCL falling at the pin to ``i2c_sda_low`` changing             8 or 9 cycles (100 to 112.5 ns)
-=============================================================  ==================================
+===============================================================  ===============================
+Quantity (80 MHz core clock)                                     Value
+===============================================================  ===============================
+Pulse on SCL or SDA that is always suppressed                    shorter than 4 cycles (50 ns)
+Level on SCL or SDA that is always seen                          5 cycles (62.5 ns) or longer
+SCL low time, needed by the target                               11 cycles (137.5 ns)
+Data set-up to SCL rising, needed by the target                  3 cycles (37.5 ns)
+Data hold after SCL falling, needed by the target                0
+START hold, needed by the target                                 5 cycles (62.5 ns)
+START and STOP set-up, needed by the target                      0
+SDA high before a START or repeated START, needed by the target  5 cycles (62.5 ns)
+SDA low before a STOP, needed by the target                      5 cycles (62.5 ns)
+SCL falling at the pin to ``i2c_sda_low`` changing               8 or 9 cycles (100 to 112.5 ns)
+===============================================================  ===============================
 
-The target asserts ``i2c_sda_low`` only while it sees SCL low, and it holds each data bit and ACK until it sees the next falling edge. The least SCL low time lets the target's own change of SDA pass the filter before SCL rises. With a shorter low time the target can take that change for a START or STOP.
+The target asserts ``i2c_sda_low`` only while it sees SCL low, and it holds each data bit and ACK until it sees the next falling edge. The least SCL low time lets the target's own change of SDA pass the filter before SCL rises. With a shorter low time the target can take that change for a START or STOP. Every SDA level of a START or STOP must pass the filter as well. With a data hold of 0 the START hold is the whole low level of a START, and with a STOP set-up of 0 the low level before a STOP can be as short as the data set-up time, so both are given as five cycles.
 
 Bus errors
 ~~~~~~~~~~
